@@ -1,0 +1,188 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by working concrete cases
+through it, and reviewed a second time before the RTL was written. Every
+finding below was shown with a failing case and has been fixed in the
+architecture and in the interface specification. DR rows come from the first
+review and SR rows from the second.
+
+The covering tests are those of ``make test`` unless another target is named.
+Their status is updated as the tests land.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 18 8
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - DR-1
+     - A request for a line reaches allocation in the cycle its owner retires,
+       parks behind the retired entry and is lost, woken for another line, or
+       joined by a second owner.
+     - critical
+     - The allocation stage sees the retirements and hand-overs that its CAM
+       result misses. With an empty wake list the request becomes the owner,
+       otherwise it joins the new owner's tail.
+     - ``sys/dr1_retire_same_cycle``, ``sys/dr1_retire_cycle_before``,
+       ``out_tracker/bypass_*``, the Murphi pipeline model (``make model``)
+     - not yet run
+   * - DR-2
+     - A filter hit did not pin its way, so a miss in the same set could evict
+       a line whose grant was in flight and leave two owners.
+     - critical
+     - Every line in flight at the home bridge pins its way until its filter
+       write. Victims come from unpinned ways, and a self-snoop that finds all
+       ways pinned waits.
+     - ``sys/dr2_pin_inflight``, ``filter/pin_*``, the Murphi protocol model
+       with two lines in one set (``make model``)
+     - not yet run
+   * - DR-3
+     - A credit returned in an idle flit that a bit error corrupted was lost
+       for good, which blocked sleep entry and in the end the snoops.
+     - major
+     - Credits ride only in sequenced flits and are replayed with them. A
+       credit flit is sent when credits are owed and nothing else is ready.
+     - ``link/credit_bit_errors``, ``sys/random_bit_errors``, the
+       credit-conservation proof (``make formal``)
+     - not yet run
+   * - DR-4
+     - The sleep-entry acknowledgement arrived with a bad CRC after the peer
+       had slept, and the replay it needed ended in a fatal link error.
+     - major
+     - The replay buffer drains before entry. Handshake flits are unsequenced,
+       resent until answered and never replayed, abort is allowed only before
+       a side commits, and the PHY's two-sided entry is the commit point.
+     - ``sys/pm_handshake_crc`` (power states, built later)
+     - not yet run
+   * - DR-5
+     - After a reset of the home bridge alone, a local RdOwn was granted from
+       memory while a remote socket held the line in M, and proxy reads left
+       lines locked in the home agent.
+     - critical
+     - A reset qualifier tells a platform reset from a bridge-only reset. After
+       a bridge-only reset the bridge is isolated until a platform reset, and a
+       peer that loses its link drains its entries with errors.
+     - ``sys/reset_bridge_alone`` (built later)
+     - not yet run
+   * - DR-6
+     - One cache's writeback cleared the presence of its whole socket while
+       another cache there still shared the line, so a later local write was
+       not snooped and a stale value was read.
+     - critical
+     - A SnpShared to the owning socket writes the data to memory and leaves
+       the socket a sharer. An owner socket holds the line in one cache, and a
+       writeback from a socket not recorded as owner is stale.
+     - ``sys/dr6_owner_writeback``, the owner invariant in the Murphi protocol
+       model (``make model``)
+     - not yet run
+   * - DR-7
+     - A self-snoop holding the only snoop credit waited for an eviction entry,
+       whose writeback waited for a line that the home agent held for a local
+       RdOwn, whose snoop of the bridge needed that credit.
+     - critical
+     - A self-snoop runs in its inbound entry's context and uses no snoop
+       credit or snoop entry. Foreign snoops keep their own 16 entries.
+     - ``sys/dr7_evict_stress``, the Murphi deadlock check with one entry of
+       each kind (``make model``)
+     - not yet run
+   * - DR-8
+     - A remote writeback reached the home while a SnpInv to the same owner
+       was in flight, so both went ahead and the home agent got data for an
+       abandoned writeback.
+     - major
+     - A remote request or writeback whose line has an export snoop or
+       eviction in progress parks behind it and checks the filter again when
+       woken.
+     - ``sys/dr8_wb_cross_snoop``
+     - not yet run
+   * - DR-9
+     - Once the filter is full every read evicts a line, and with one snoop
+       response per cache and 16 eviction entries the read stream fell far
+       below the link rate.
+     - critical
+     - The fabric returns one combined snoop response. There are 32 eviction
+       and 32 remote snoop entries, and the budgets count one
+       back-invalidation per read.
+     - ``sys/eff_evicting``
+     - not yet run
+   * - DR-10
+     - A REQ credit was held until the requester's CompAck came back, so 62 of
+       64 credits were busy at full rate and a longer PHY latency throttled the
+       link.
+     - major
+     - The inbound entry frees itself and its credit once the data has left,
+       and a 32-entry CompAck table holds the rest of the transaction.
+     - ``sys/eff_max_latency``
+     - not yet run
+   * - DR-11
+     - Counting header slots as payload let any busy link reach the 85 %
+       efficiency target, while real data slots gave 75 %.
+     - major
+     - Useful slots are data flits sent for the first time. Data flits carry
+       their own tag and state, and back-invalidation headers are packed three
+       to a flit.
+     - ``sys/eff_fresh``, ``sys/eff_evicting``
+     - not yet run
+   * - DR-12
+     - The RAM list left out about 55 kbit of arrays (pseudo-LRU, snoop and
+       eviction buffers, receive queues), about 100,000 cells in flops.
+     - minor
+     - Replacement uses a not-recently-used bit in each filter entry, the snoop
+       and eviction buffers map to register-file macros, and the estimate is
+       about 150,000 cells.
+     - ``make synth`` (macro list and cell count)
+     - not yet run
+   * - SR-1
+     - An evicted line's tag stays in its way's RAM until the new line's
+       filter write, so a new read of the evicted line could hit the old tag,
+       and two lines ended up in one way with an exported line unrecorded.
+     - critical
+     - The pin table stores the reserving line's tag. A lookup ignores a RAM
+       match in a way reserved for another line and treats the line as a
+       miss, or waits when an eviction of it is active.
+     - ``sys/filter_stale_tag``, ``filter/stale_tag``
+     - not yet run
+   * - SR-2
+     - An eviction could pick a line whose writeback had arrived but not yet
+       been checked, after which the writeback was judged stale and its
+       completion overtook the back-invalidation, losing the only dirty copy.
+     - critical
+     - The writeback's filter check reports the line as under eviction, or the
+       export search finds the eviction, and the writeback parks until the
+       eviction is released. It is judged only after the back-invalidation has
+       taken the data from its buffer.
+     - ``sys/evict_vs_wb``
+     - not yet run
+   * - SR-3
+     - Writeback data sent over the link right behind its request had no
+       inbound entry to land in, because the home allocates one request per
+       cycle and the requester cannot know the entry.
+     - critical
+     - The link writeback is two-phase. The home answers LREQ_WB with
+       LRSP_WB_PULL naming its inbound entry, and the data flits or
+       LRSP_WB_CANCEL follow, then LRSP_WB_COMP.
+     - ``sys/wb_pull``
+     - not yet run
+   * - SR-4
+     - A reset of the bridge alone left the grants of its CompAck table, its
+       accepted snoops and its local reads unanswered for ever, and the agents
+       kept stale credit counts.
+     - critical
+     - On a bridge-only reset the socket's agents end every open transaction
+       with the bridge, release the locked lines and reset their credit
+       counts, and the bridge comes up isolated.
+     - ``sys/reset_bridge_alone`` (built later)
+     - not yet run
+   * - SR-5
+     - One credit return per flit cannot return the three credits that each
+       evicting read costs in the data direction, so efficiency would settle
+       near 67 %.
+     - major
+     - A trailer returns up to 7 credits of one VC in every sequenced flit.
+     - ``sys/eff_evicting``
+     - not yet run

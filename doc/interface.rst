@@ -1,0 +1,1498 @@
+Sfax-SCB interface specification
+================================
+
+Design
+------
+
+Sfax-SCB is the socket coherence bridge of a two-socket (duo) or four-socket
+(quad) server. One bridge sits in every socket and keeps one coherent physical
+address space across the sockets. On the socket's coherent fabric the bridge
+has two roles:
+
+* For lines homed on another socket it is the home. Local caching agents send
+  it their requests, and it forwards them over a link to the home socket.
+* For lines homed in its own socket it is one proxy caching agent that stands
+  for every remote socket. The local home agents snoop it, and it issues
+  reads and writebacks into them on behalf of remote requesters.
+
+The home socket of a line orders every request for that line, because its home
+agent processes one transaction per line at a time and the bridge's proxy
+requests are ordinary requests to it. The bridge keeps a remote-sharer filter
+(2048 sets by 16 ways) that records which remote sockets hold each exported
+line, so a home-agent snoop of a line that no remote socket holds is answered
+locally and never crosses a link.
+
+The bridge is built from these units, named the same way in the RTL and in this
+document:
+
+================  ===========================================================
+unit              job
+================  ===========================================================
+fabric port       fabric channels in both directions, per-class credits, per-requester request queues (2 deep), egress arbitration
+outbound tracker  64 entries for local requests to remote-homed lines, line CAM, wake lists, allocation arbiter, data buffers
+inbound tracker   64 entries for requests from remote sockets (proxy requests into the home agents), a 32-entry CompAck table, 32 remote snoop entries
+export snoop      home-agent snoops of the bridge: 16 foreign snoop entries, self-snoops in the inbound entry's context, 32 eviction entries
+sharer filter     2048 x 16 ways of ``filter_entry_t`` in 16 one-port SRAMs, pin table, not-recently-used replacement, retention
+link switch       routes messages between the units and the links by socket
+link              transmitter and receiver per link: VC queues, credits, header packing, CRC, 64-flit replay buffer
+power manager     link power states, tracker group clock enables, filter way retention
+configuration     APB registers, address map, error log, counters, interrupt
+================  ===========================================================
+
+Widths, opcodes, message structs and the flit format are defined in
+``sfx_pkg``, and this document uses its names. The two builds differ only in the
+number of links, the PHY lane width and the credit split:
+
+=====  =======  =====  ========================  ==============  ==================  ==================
+build  sockets  links  PHY lanes per link, each  beats per flit  link REQ credits    link SNP credits
+=====  =======  =====  ========================  ==============  ==================  ==================
+duo    2        1      304                       1               64                  32
+quad   4        3      152                       2               21 per link         10 per link
+=====  =======  =====  ========================  ==============  ==================  ==================
+
+The quad build uses 63 of its 64 inbound entries and 30 of its 32 remote snoop
+entries, because the credits are split evenly over the links
+(``link_req_credits``, ``link_snp_credits``). Above the PHY adapter a flit is
+always 304 bits in both builds.
+
+Link ``l`` of socket ``s`` connects to socket ``(s + 1 + l) mod SOCKETS``, and
+presence bit ``j`` of a filter entry stands for the same socket as link ``j``.
+In quad, link 0 of socket ``s`` therefore meets link 2 of socket ``s + 1``, and
+link 1 meets link 1 of socket ``s + 2``. The platform wires the PHYs this way.
+
+The thesis The Microcode Level Timeslicing Processor Architecture is the source
+of three ideas used here: its memory-bandwidth-efficiency measure (section 1.2),
+applied to link slots, its execution-skew measure (section 7.3.4), and its
+wait-and-signal scheme (sections 3.2.2 and 6.2.4), which the wake lists follow.
+The allocation arbiter follows its rotation compensation rule (section 5.2).
+Nothing else in it binds.
+
+Ports
+-----
+
+The top modules are ``sfx_duo`` and ``sfx_quad``. Both have flat ports, and
+every port is synchronous to ``clk``. The fabric and PHY buses carry the packed
+structs of ``sfx_pkg`` as plain vectors of the struct's width. Their layouts
+are given in the sections on the fabric and the link.
+
+Clock, reset and strap
+~~~~~~~~~~~~~~~~~~~~~~
+
+================  ===  =====  =========================================================
+port              dir  width  description
+================  ===  =====  =========================================================
+``clk``           in   1      bridge, APB and PHY parallel interface clock, 600 MHz target
+``rst_n``         in   1      synchronous reset, active low
+``rst_platform``  in   1      reset qualifier, sampled while ``rst_n`` is low: 1 platform reset, 0 reset of the bridge alone
+``socket_id``     in   2      socket number strap, stable while the bridge is out of reset
+================  ===  =====  =========================================================
+
+The value of ``rst_platform`` in the last cycle with ``rst_n`` low decides the
+kind of reset. The section on reset gives what every port does.
+
+Fabric port
+~~~~~~~~~~~
+
+Transfers are credit based and have no ready signal. A sender drives
+``*_valid`` for one cycle per message (per beat on DAT) and may do so only while
+it holds a credit of that class. Every credit port is a one-cycle pulse that
+returns one credit.
+
+=======================  ===  =====  ===========================================================
+port                     dir  width  description
+=======================  ===  =====  ===========================================================
+``fab_req_in_valid``     in   1      request from a local caching agent
+``fab_req_in``           in   58     ``fab_req_t``
+``fab_req_in_credit``    out  16     request credit for requester ``c`` on bit ``c`` (``REQUESTERS``, node ids 0 to 15)
+``fab_snp_in_valid``     in   1      snoop from a local home agent
+``fab_snp_in``           in   70     ``fab_snp_t``
+``fab_snp_in_credit``    out  1      foreign snoop credit, a self-snoop needs none
+``fab_rsp_in_valid``     in   1      response to the bridge
+``fab_rsp_in``           in   63     ``fab_rsp_t``
+``fab_rsp_in_credit``    out  1      RSP slot credit
+``fab_dat_in_valid``     in   1      data beat to the bridge
+``fab_dat_in``           in   330    ``fab_dat_t``
+``fab_dat_in_credit``    out  1      DAT slot credit, one per beat
+``fab_req_out_valid``    out  1      proxy read or writeback request from the bridge
+``fab_req_out``          out  58     ``fab_req_t``
+``fab_req_out_credit``   in   1      read request credit (RdShared, RdOwn)
+``fab_wb_out_credit``    in   1      writeback request credit (WbReq), the home agents' own pool
+``fab_snp_out_valid``    out  1      snoop of the local caching agents for a remote home
+``fab_snp_out``          out  70     ``fab_snp_t``
+``fab_snp_out_credit``   in   1      SNP credit
+``fab_rsp_out_valid``    out  1      response from the bridge
+``fab_rsp_out``          out  63     ``fab_rsp_t``
+``fab_rsp_out_credit``   in   1      RSP credit
+``fab_dat_out_valid``    out  1      data beat from the bridge
+``fab_dat_out``          out  330    ``fab_dat_t``
+``fab_dat_out_credit``   in   1      DAT credit, one per beat
+=======================  ===  =====  ===========================================================
+
+PHY parallel interface
+~~~~~~~~~~~~~~~~~~~~~~
+
+The duo build has one link with a whole flit per cycle:
+
+==================  ===  =====  ================================================================
+port                dir  width  description
+==================  ===  =====  ================================================================
+``phy_tx_valid``    out  1      flit on ``phy_tx_data`` this cycle
+``phy_tx_data``     out  304    ``flit_t``
+``phy_rx_valid``    in   1      flit on ``phy_rx_data`` this cycle
+``phy_rx_data``     in   304    ``flit_t``, possibly with bit errors
+``phy_link_up``     in   1      PHY trained and usable, stays high in standby and sleep
+``phy_pm_req``      out  2      power state requested from the PHY (``pm_state_e``)
+``phy_pm_ack``      in   1      PHY is in the state named by ``phy_pm_req``
+``phy_wake``        in   1      the far end has asked the PHY to leave standby or sleep
+==================  ===  =====  ================================================================
+
+The quad build has the same ports as arrays over its three links, with a
+152-bit beat in place of the flit:
+
+====================  ===  ===========  ===========================================================
+port                  dir  width        description
+====================  ===  ===========  ===========================================================
+``phy_tx_valid``      out  3            beat on ``phy_tx_data[l]`` this cycle
+``phy_tx_data``       out  3 x 152      beat of link ``l``
+``phy_rx_valid``      in   3            beat on ``phy_rx_data[l]`` this cycle
+``phy_rx_data``       in   3 x 152      beat of link ``l``, possibly with bit errors
+``phy_link_up``       in   3            PHY of link ``l`` trained and usable
+``phy_pm_req``        out  3 x 2        power state requested for link ``l``
+``phy_pm_ack``        in   3            PHY of link ``l`` is in the requested state
+``phy_wake``          in   3            far end of link ``l`` has asked to leave standby or sleep
+====================  ===  ===========  ===========================================================
+
+A flit crosses a quad link in two beats on consecutive cycles, beat 0 carrying
+flit bits 151:0 and beat 1 carrying bits 303:152, with the valid bit high for
+each beat. The first valid beat after ``phy_link_up`` rises is beat 0, and both
+ends count beats from there. The bridge never sends a lone beat, so beat framing
+holds until the link goes down. A quad flit slot is two cycles.
+
+While a link is up, active and usable, the transmitter sends a flit in every
+flit slot, an idle flit when it has nothing else. The valid outputs are low in
+reset, while the link is down, fatal or isolated, and in standby and sleep.
+
+APB, interrupt and retention
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ===  =====  ===========================================================
+port                   dir  width  description
+=====================  ===  =====  ===========================================================
+``apb_psel``           in   1      APB select
+``apb_penable``        in   1      APB access phase
+``apb_pwrite``         in   1      write
+``apb_paddr``          in   12     byte address
+``apb_pwdata``         in   32     write data
+``apb_prdata``         out  32     read data, valid in the access phase
+``apb_pready``         out  1      high in every cycle out of reset, so accesses have no wait states
+``apb_pslverr``        out  1      error on an unmapped or unaligned address, in the access phase
+``irq``                out  1      level interrupt, OR of ``IRQ_STATUS``
+``filter_way_retain``  out  16     way ``w`` of the sharer filter is empty and may be held in retention
+=====================  ===  =====  ===========================================================
+
+The quad build has the same fabric, APB, ``irq`` and ``filter_way_retain``
+ports as the duo build.
+
+Fabric protocol
+---------------
+
+The fabric carries 64-byte lines in two 256-bit beats. Physical addresses have
+48 bits, and every message carries the 42-bit line address (PA[47:6]).
+
+Nodes and tags
+~~~~~~~~~~~~~~
+
+Fabric node ids have 5 bits. Caching agents are nodes 0 to 15, home agents are
+nodes 16 to 23 (``NODE_HOME_BASE``) and the bridge is node 31 (``NODE_BRIDGE``).
+The fabric routes REQ messages to the home agent of the address, and RSP and DAT
+messages by their ``dst`` field.
+
+A tag names the context that will receive an answer. A caching agent may use
+any 8-bit value as its request tag, and a home agent uses its own 8-bit
+``home_tag``. The bridge's tags are ``tag_t``, a 2-bit space above a 6-bit
+entry index:
+
+===========  =====  =================================================================================
+space        value  context
+===========  =====  =================================================================================
+TAG_OUT      0      outbound entry 0 to 63
+TAG_IN       1      inbound entry 0 to 63, also the context of that entry's self-snoop
+TAG_SNP      2      remote snoop entry 0 to 31 of the inbound tracker (fabric) or foreign snoop entry 0 to 15 of the export snoop engine (link)
+TAG_EVICT    3      eviction entry 0 to 31
+===========  =====  =================================================================================
+
+Message formats
+~~~~~~~~~~~~~~~
+
+Bit positions are those of the packed structs, most significant field first.
+
+``fab_req_t`` (58 bits):
+
+=======  ============  =========================================================
+bits     field         meaning
+=======  ============  =========================================================
+57:56    op            ``fab_req_op_e``
+55:14    addr          line address
+13:9     src           requester node
+8:1      txn           requester's tag, echoed in the ``tag`` of its responses
+0        self_snoop    set on the bridge's proxy reads, clear on every other request
+=======  ============  =========================================================
+
+``fab_snp_t`` (70 bits):
+
+=======  ============  =========================================================
+bits     field         meaning
+=======  ============  =========================================================
+69       op            ``fab_snp_op_e``
+68:27    addr          line address
+26       self_snoop    snoop of the bridge for its own proxy request
+25:21    req_node      requester, skipped by the broadcast
+20:13    req_txn       requester's tag, the inbound entry ``{TAG_IN, i}`` on a self-snoop, zero on the bridge's own snoops
+12:8     home_node     issuer of the snoop
+7:0      home_tag      issuer's context, echoed as ``tag`` in the combined response
+=======  ============  =========================================================
+
+``fab_rsp_t`` (63 bits):
+
+=======  ============  =========================================================
+bits     field         meaning
+=======  ============  =========================================================
+62:60    op            ``fab_rsp_op_e``
+59:55    dst           destination node
+54:50    src           sender node
+49:42    tag           destination's context (a ``tag_t`` toward the bridge)
+41:0     addr          line address
+=======  ============  =========================================================
+
+``fab_dat_t`` (330 bits), one beat:
+
+=======  ============  =========================================================
+bits     field         meaning
+=======  ============  =========================================================
+329:328  op            ``fab_dat_op_e``
+327:323  dst           destination node
+322:318  src           sender node
+317:310  tag           destination's context
+309:302  home_tag      on Data, the home's context for the CompAck, otherwise zero
+301:300  state         ``grant_e`` on Data, ``snoop_state_e`` on SnpData, zero otherwise
+299      poison        data must not be installed or used
+298      beat          0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+297:256  addr          line address
+255:0    data          32 bytes, byte ``k`` of the beat in bits ``8k+7:8k``
+=======  ============  =========================================================
+
+Opcodes:
+
+=====  ==================  =====  ======================================================
+class  opcode              value  meaning
+=====  ==================  =====  ======================================================
+REQ    FREQ_RD_SHARED      0      read for a shared copy
+REQ    FREQ_RD_OWN         1      read for an exclusive copy
+REQ    FREQ_UPGRADE        2      exclusive copy of a line held in S or O
+REQ    FREQ_WB             3      writeback request without data (WbReq)
+SNP    FSNP_SHARED         0      SnpShared
+SNP    FSNP_INV            1      SnpInv
+RSP    FRSP_COMP_ACK       0      requester installed its grant
+RSP    FRSP_WB_GO          1      home is ready for writeback data
+RSP    FRSP_SNP_I          2      snoop response without data, line now invalid in the answering agents
+RSP    FRSP_SNP_S          3      snoop response without data, a shared copy remains
+RSP    FRSP_COMP           4      completion without data, only from a home agent for an Upgrade whose requester still holds the line
+RSP    FRSP_ERR_COMP       5      error completion
+RSP    FRSP_SNP_POISON     6      snoop response of an isolated or drained bridge
+DAT    FDAT_DATA           0      read data with its granted state
+DAT    FDAT_SNP_DATA       1      snoop response with dirty data
+DAT    FDAT_WB_DATA        2      writeback data
+DAT    FDAT_WB_CANCEL      3      writeback cancelled, one beat (beat 0), no data
+=====  ==================  =====  ======================================================
+
+``grant_e`` is GRANT_S 0, GRANT_E 1, GRANT_M 2 and GRANT_ERR 3 (error, data
+poisoned). ``snoop_state_e`` is SNPST_I 0 and SNPST_S 1. The two beats of a line
+are sent beat 0 first, not necessarily on consecutive cycles.
+
+Credits
+~~~~~~~
+
+Every class has its own credits in each direction. A receiver pulses its
+initial credits after reset, one per cycle on each credit port, and the sender's
+counters start at zero. The bridge's ingress credits are:
+
+=====  ========================  ===========================================================
+class  initial credits           returned when
+=====  ========================  ===========================================================
+REQ    2 per requester (32)      the request leaves the requester's queue (``REQ_QUEUE_DEPTH``)
+SNP    16                        a foreign snoop entry frees (``XSNP_ENTRIES``), self-snoops use none
+RSP    16                        the message leaves the RSP ingress FIFO
+DAT    16                        the beat leaves the DAT ingress FIFO
+=====  ========================  ===========================================================
+
+The bridge sends RdShared and RdOwn on ``fab_req_out_credit`` and WbReq on
+``fab_wb_out_credit``, so a writeback never waits behind a read. A self-snoop
+needs no SNP credit because the bridge has at most one per inbound entry and
+always has room for it. The per-requester REQ credits let the allocation arbiter
+see the head request of every requester at once.
+
+Caching agents
+~~~~~~~~~~~~~~
+
+Caching agents keep MOESI states. A caching agent has at most one request
+outstanding per line, its writeback included, and it must answer a snoop, send
+its CompAck and send its writeback data within the fairness bound ``B`` of the
+section on the completion bound. The transitions are:
+
+==========  =================================  ==========  ==============================================
+state       event                              next        message
+==========  =================================  ==========  ==============================================
+I           RdShared, Data GRANT_S or GRANT_E  S or E      CompAck with ``tag`` = Data's ``home_tag``
+I           RdOwn, Data GRANT_M                M           CompAck
+S, O        Upgrade, Data GRANT_M              M           CompAck, data replaces the line
+S, O        Upgrade, Comp                      M           CompAck (from a home agent only, the bridge never sends Comp)
+any         ErrComp or Data GRANT_ERR          unchanged   none, poisoned data is never installed
+E           store                              M           none
+E, S        eviction                           I           none (silent)
+M, O        eviction                           M, O        WbReq
+M, O        WbGo                               I           WbData, 2 beats
+I           WbGo after a snoop took the line   I           WbCancel
+M           SnpShared                          O           SnpData, state SNPST_S
+O           SnpShared                          O           SnpData, state SNPST_S
+E           SnpShared                          S           SnpRspS
+S           SnpShared                          S           SnpRspS
+M, O        SnpInv                             I           SnpData, state SNPST_I
+E, S        SnpInv                             I           SnpRspI
+I           any snoop                          I           SnpRspI
+==========  =================================  ==========  ==============================================
+
+A snoop to an agent that has a request outstanding for the same line is answered
+from the agent's current state. An agent in S with an Upgrade outstanding
+invalidates on SnpInv and later installs the data of its grant. An agent with a
+writeback not yet sent answers from M or O with data and goes to I, and it
+answers the WbGo that follows with WbCancel.
+
+Home agents and the combined response
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A home agent processes one transaction per line at a time, in the order the
+requests arrive, and different lines independently. A line is locked from the
+start of a read until its CompAck and from WbGo until the writeback data or
+cancel. A WbReq is accepted on the home agents' own credits.
+
+For a read the home agent sends one snoop, SnpShared for RdShared and SnpInv for
+RdOwn and Upgrade. The fabric broadcasts it to every caching agent except
+``req_node``, and to the bridge unless the requester is the bridge with
+``self_snoop`` clear. The fabric combines the answers of all snooped agents, the
+bridge's included, into one response to ``home_node`` with ``tag`` =
+``home_tag``: FRSP_SNP_I, FRSP_SNP_S, or FDAT_SNP_DATA (2 beats) when a cache
+supplied dirty data, with ``state`` the state left in the socket. The home agent
+writes dirty snoop data to memory and grants:
+
+=============  ===================================  ========================================
+request        combined response                    grant
+=============  ===================================  ========================================
+RdShared       SNP_I                                GRANT_E
+RdShared       SNP_S or SnpData                     GRANT_S
+RdOwn          SNP_I or SnpData                     GRANT_M
+Upgrade        SNP_I or SnpData                     GRANT_M with data, or FRSP_COMP if the requester still holds the line
+any            SNP_POISON or poisoned SnpData       Data GRANT_ERR, poison set, no lock kept
+=============  ===================================  ========================================
+
+A home agent snoops the bridge for the bridge's own proxy request only when the
+request has ``self_snoop`` set. That self-snoop carries ``self_snoop`` = 1 and
+``req_txn`` = the proxy's ``txn``. The home agent treats the bridge's answer as
+the answer of every remote socket, the requester's own socket included. A home
+agent matches writeback data by line address and never makes a snoop response
+wait for a writeback.
+
+Writebacks
+~~~~~~~~~~
+
+A writeback is two-phase. The writer sends WbReq, the home answers WbGo, and the
+writer sends WbData (2 beats) or one WbCancel beat. A writer matches WbGo by line
+address and copies its ``tag`` into the ``tag`` of the data or cancel. A home
+agent's WbGo carries the writer's ``txn``. The bridge, acting as home for a
+remote line, puts its outbound entry ``{TAG_OUT, e}`` in the WbGo, so the data
+that comes back names the entry.
+
+Errors and poison
+~~~~~~~~~~~~~~~~~
+
+An error completion is either FRSP_ERR_COMP or Data with GRANT_ERR and poison set
+(both beats). The requester completes with no state change and sends no
+CompAck. A home agent keeps no lock for a request that it completes with an
+error. Poisoned data is never installed and is passed on with poison set, as
+FDAT_SNP_DATA or FDAT_WB_DATA with ``poison`` = 1 or as link data with meta
+DMETA_POISON or GRANT_ERR.
+
+Link protocol
+-------------
+
+Messages between bridges travel on four virtual channels (VC_REQ 0, VC_SNP 1,
+VC_RSP 2, VC_DAT 3), each with its own credits. REQ, SNP and RSP messages travel
+as 84-bit headers, up to three in a control flit. DAT messages are data flits,
+each carrying half a line and naming its destination context in its trailer, so
+read data needs no header.
+
+Flit format
+~~~~~~~~~~~
+
+A flit (``flit_t``) is 304 bits, a 256-bit payload in bits 255:0 and a 48-bit
+trailer (``flit_trailer_t``) in bits 303:256:
+
+=============  ==============  ============  ==============================================================
+flit bits      trailer bits    field         meaning
+=============  ==============  ============  ==============================================================
+303:288        47:32           crc           CRC-16 of flit bits 287:0
+287:277        31:21           kind_field    DATA: ``data_tag_t``, LINK: ``link_ctl_e`` in bits 2:0 (flit bits 279:277), CONTROL and IDLE: zero
+276:274        20:18           credit_count  credits returned to the peer, 0 to 7, zero in IDLE and LINK flits
+273:272        17:16           credit_vc     VC of the returned credits, zero in IDLE and LINK flits
+271:265        15:9            ack           last sequence number received in order, 127 after reset
+264:258        8:2             seq           sequence number of a CONTROL or DATA flit, zero in IDLE and LINK flits
+257:256        1:0             kind          ``flit_kind_e``
+255:0          (payload)       payload       headers, half a line, or link control
+=============  ==============  ============  ==============================================================
+
+=============  =====  ===========  ==========================================================
+kind           value  sequenced    payload
+=============  =====  ===========  ==========================================================
+FLIT_IDLE      0      no           zero
+FLIT_CONTROL   1      yes          three header slots, a control flit with no valid header is a credit flit
+FLIT_DATA      2      yes          one half line
+FLIT_LINK      3      no           link control (replay request or power handshake)
+=============  =====  ===========  ==========================================================
+
+Unused fields and bits are sent as zero. A receiver ignores the bits that are
+zero by rule, apart from the CRC that covers them.
+
+CRC
+~~~
+
+The CRC is CRC-16 with polynomial 0x1021 (x^16 + x^12 + x^5 + 1), initial value
+0xFFFF, no reflection and no final XOR. It runs over the 288-bit message
+``{trailer[31:0], payload[255:0]}``, which is flit bits 287:0, taken from bit 287
+down to bit 0. In the bit-serial form, for every message bit ``d`` the register
+shifts left by one, and 0x1021 is XORed into it when ``d`` XOR the bit shifted
+out is 1. The result goes to flit bits 303:288 with its bit 15 in flit bit 303.
+
+We give three worked values (flits written as 76 hex digits, flit bit 303
+first):
+
+* A flit whose bits 287:0 are all zero has CRC 0x8135, so a flit of 304 zero
+  bits fails the check.
+* The first idle flit after reset (kind 0, ack 127, everything else zero) has
+  CRC 0x4BE0 and is
+  ``4BE00000FE000000000000000000000000000000000000000000000000000000000000000000``.
+* A data flit with payload bytes 0x00 to 0x1F (byte ``k`` in bits ``8k+7:8k``),
+  seq 5, ack 3, 2 DAT credits returned, and kind field tag ``{TAG_OUT, 12}``,
+  beat 0, meta GRANT_E, has CRC 0xBC4E and is
+  ``BC4E418B06161F1E1D1C1B1A191817161514131211100F0E0D0C0B0A09080706050403020100``.
+
+These values were computed with a bit-serial implementation and checked against
+a table-driven byte-wise one that reproduces the standard check value 0x29B1 for
+the ASCII string ``123456789``.
+
+Control flits and headers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Header ``i`` (``flit_hdr_t``) sits in payload bits ``84*i+83 : 84*i``, so the
+three slots are bits 83:0, 167:84 and 251:168, and payload bits 255:252 are zero.
+A header with ``valid`` = 0 is empty and all zero. Headers of REQ, SNP and RSP
+may share a flit, in any slots.
+
+=======  ============  =========================================================
+bits     field         meaning
+=======  ============  =========================================================
+83:68    reserved      zero
+67       poison        1 on LRSP_SNP_POISON and LRSP_ERR_COMP, otherwise 0
+66:65    state         ``snoop_state_e`` on LRSP_SNP_I and LRSP_SNP_S, otherwise 0
+64:57    dst_tag       receiving context, zero where the receiver finds it itself
+56:49    src_tag       sending context, where the answer will go
+48:7     addr          line address
+6:3      op            opcode of the VC
+2:1      vc            VC_REQ, VC_SNP or VC_RSP
+0        valid         slot holds a header
+=======  ============  =========================================================
+
+===  ===================  =====  =================================  ===============================  ==========================================
+VC   opcode               value  src_tag                            dst_tag                          meaning
+===  ===================  =====  =================================  ===============================  ==========================================
+REQ  LREQ_RD_SHARED       0      ``{TAG_OUT, e}``                   zero                             read for a shared copy
+REQ  LREQ_RD_OWN          1      ``{TAG_OUT, e}``                   zero                             read for an exclusive copy, also a local Upgrade, always returns data
+REQ  LREQ_WB              2      ``{TAG_OUT, e}``                   zero                             writeback request, data follows LRSP_WB_PULL
+SNP  LSNP_SHARED          0      issuing context at the home        zero                             SnpShared to a remote socket
+SNP  LSNP_INV             1      issuing context at the home        zero                             SnpInv to a remote socket, a back-invalidation when src_tag is TAG_EVICT
+RSP  LRSP_COMP_ACK        0      ``{TAG_OUT, e}``                   zero                             grant installed, matched by line address in the CompAck table
+RSP  LRSP_SNP_I           1      ``{TAG_SNP, s}`` of the responder  snoop's src_tag                  snoop done, socket now invalid, no data
+RSP  LRSP_SNP_S           2      ``{TAG_SNP, s}``                   snoop's src_tag                  snoop done, socket keeps a shared copy, no data
+RSP  LRSP_SNP_POISON      3      ``{TAG_SNP, s}`` or zero           snoop's src_tag                  snoop failed (drained or isolated responder)
+RSP  LRSP_WB_PULL         4      ``{TAG_IN, i}``                    request's src_tag                home asks for the writeback data
+RSP  LRSP_WB_CANCEL       5      ``{TAG_OUT, e}``                   ``{TAG_IN, i}``                  a crossing snoop took the writeback data
+RSP  LRSP_WB_COMP         6      ``{TAG_IN, i}``                    request's src_tag                writeback written or found stale, the requester frees its buffer
+RSP  LRSP_ERR_COMP        7      zero                               request's src_tag                line not homed at the receiver, or the home drained or failed the request
+===  ===================  =====  =================================  ===============================  ==========================================
+
+The issuing context of a snoop is the inbound entry ``{TAG_IN, i}`` for the
+fan-out of a self-snoop, the foreign snoop entry ``{TAG_SNP, x}`` (0 to 15) or
+the eviction entry ``{TAG_EVICT, v}``.
+
+Data flits
+~~~~~~~~~~
+
+The payload of a data flit is one half line, bytes 0 to 31 in beat 0. The kind
+field holds ``data_tag_t``:
+
+==============  =============  =====  ======================================================
+trailer bits    flit bits      field  meaning
+==============  =============  =====  ======================================================
+31:30           287:286        meta   ``grant_e`` toward TAG_OUT, ``data_meta_e`` otherwise
+29              285            beat   half of the line
+28:21           284:277        tag    destination context at the receiver
+==============  =============  =====  ======================================================
+
+=====================  =====  ============================================================
+data_meta_e            value  meaning
+=====================  =====  ============================================================
+DMETA_WB_DATA          0      writeback data, toward ``{TAG_IN, i}``
+DMETA_SNP_I            1      snoop data, the responding socket is now invalid
+DMETA_SNP_S            2      snoop data, the responding socket keeps a shared copy
+DMETA_POISON           3      poisoned data, the responding socket is now invalid
+=====================  =====  ============================================================
+
+Read data toward ``{TAG_OUT, e}`` carries the grant, with GRANT_ERR for poisoned
+data. The two flits of a line are first sent back to back, beat 0 first. A
+replay keeps their order but may separate them in time, so a receiver relies on
+order only. The receiver writes each data flit straight into the buffer that
+the tag names, which was reserved when the request was issued.
+
+Link flits and idle flits
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Link flits and idle flits are unsequenced. They carry an ack, no credits, and
+are never replayed.
+
+================  =====  =======================================================
+link_ctl_e        value  payload
+================  =====  =======================================================
+LCTL_REPLAY_REQ   0      bits 6:0, first sequence number to resend
+LCTL_PM_REQ       1      bits 1:0, target ``pm_state_e``
+LCTL_PM_ACK       2      bits 1:0, target state, the sender is committed to entry
+LCTL_PM_NAK       3      bits 1:0, target state, the sender declines entry or confirms a withdrawal
+LCTL_PM_WAKE      4      bits 1:0, PM_ACTIVE, the initiator withdraws its request
+================  =====  =======================================================
+
+Sequence numbers, acknowledgements and replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Control and data flits carry a 7-bit sequence number, starting at 0 after reset
+and counting modulo 128. Every sequenced flit enters the 64-flit replay buffer
+(``REPLAY_DEPTH``) and stays there until the peer acknowledges it, so at most 64
+sequenced flits are unacknowledged. The transmitter sends no sequenced flit while
+the buffer is full.
+
+The receiver keeps the expected sequence number, 0 after reset. A flit with a
+good CRC is handled as follows:
+
+* A sequenced flit whose ``seq`` equals the expected number is accepted. The
+  expected number advances, the flit's credit return is counted, and its headers
+  or data are delivered.
+* A sequenced flit with any other ``seq`` is dropped.
+* An idle or link flit is always processed, also while a replay is awaited, so
+  that the two ends can recover from errors in both directions at once.
+* The ``ack`` of every flit with a good CRC is used. An ack equal to the
+  sequence number of a flit in the replay buffer frees that flit and every older
+  one, and any other ack changes nothing.
+
+A flit with a bad CRC is dropped whole. On the first dropped flit (bad CRC or
+unexpected ``seq``) the receiver sends one LCTL_REPLAY_REQ with the expected
+number and sends no other replay request until the expected flit arrives or the
+replay time-out of 128 cycles (2 x ``REPLAY_DEPTH``) expires. It then sends the
+request again and restarts the time-out. Every ack it sends is the last number
+accepted in order, 127 before the first.
+
+On LCTL_REPLAY_REQ(n) the transmitter resends every unacknowledged flit from
+``n`` on, in order (go-back-N), with the same ``seq``, payload and trailer
+fields, except a fresh ``ack`` and a recomputed CRC. A request for the next
+number to be sent, or for a number outside the unacknowledged window, needs no
+resend and is ignored. A new request during a replay restarts the replay from
+its own number. Each buffer slot counts how often its flit was resent, and the
+count starts at zero when the slot is written. When a resend would make a
+flit's count exceed ``REPLAY_LIMIT`` (default 8), the transmitter raises a fatal
+link error instead.
+
+Credit returns in a replayed flit are the original ones. The receiver counts a
+credit only when it accepts the flit in order, so no credit is lost or counted
+twice.
+
+The replay buffer covers the link round trip for a PHY latency of up to 24
+cycles each way (``PHY_LATENCY_MAX``).
+
+Link credits
+~~~~~~~~~~~~
+
+Each VC has a credit counter in the transmitter. The counter starts at zero and
+the receiver grants the initial credits as credit returns once the link is up:
+
+===  =====================  ============================================  ==============================================
+VC   initial credits        stands for                                    returned when
+===  =====================  ============================================  ==============================================
+REQ  64 duo, 21 quad        inbound entries (``link_req_credits``)        an inbound entry frees, and never before the filter's reset sweep ends
+SNP  32 duo, 10 quad        remote snoop entries (``link_snp_credits``)   a remote snoop entry frees
+RSP  64                     RSP receive queue slots                       the message leaves the RSP receive queue
+DAT  64                     data flits                                    the flit is written into its tracker buffer
+===  =====================  ============================================  ==============================================
+
+A header needs one credit of its VC and a data flit one DAT credit. The REQ and
+SNP receive queues are as deep as their credits. RSP consumers and the tracker
+buffer write ports never block, because link data has priority at the buffer
+write port and every buffer was reserved by the request. So responses always
+sink, and snoops never wait behind requests.
+
+Credit returns ride only in sequenced flits, as one ``{credit_vc,
+credit_count}`` per flit of up to 7 credits of one VC. When credits are owed and
+nothing else is ready, the transmitter sends a credit flit, a control flit with
+no valid header. Which VC a flit returns credits for is the transmitter's
+choice. A message that the receiver drops because it matches no entry still
+returns its credit.
+
+Transmit order and packing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One flit leaves per flit slot, chosen in this order:
+
+#. a replay in progress;
+#. a link flit (replay request or power handshake);
+#. a data flit, with the two flits of a line back to back;
+#. a control flit;
+#. a credit flit;
+#. an idle flit.
+
+A ready control flit that has waited while one whole line was sent goes ahead of
+the next line, so control flits are not starved by a stream of data. Each VC
+keeps its messages in order. Across VCs the order is free, and a control flit
+takes headers from the RSP, SNP and REQ queues, in that order of preference,
+into its three slots.
+
+A back-invalidation (LSNP_INV with src_tag space TAG_EVICT) does not by itself
+start a control flit. It waits until the flit would carry three valid headers,
+or until it has waited ``BI_PACK_TIMEOUT`` cycles (default 16). Any control flit
+that leaves earlier takes waiting back-invalidations into its free slots. With
+the filter full, every remote read costs one back-invalidation, and three of
+them share a flit, so the data direction of a saturating read stream needs 2.33
+slots per line.
+
+Transactions
+------------
+
+This section follows one line, A, homed at socket H and read or written by a
+caching agent C in socket R. Fabric messages from the bridge carry ``src`` =
+31.
+
+Remote read
+~~~~~~~~~~~
+
+#. C sends RdShared, RdOwn or Upgrade for A to R's bridge. The fabric port
+   decodes A through the address map. An address that is unmapped or homed in R
+   gets FRSP_ERR_COMP (``tag`` = C's ``txn``), is logged as ERR_UNMAPPED and
+   causes no link traffic.
+#. The allocation arbiter picks the request. If an outbound entry already holds
+   A, the request takes an entry in the parked state and joins that line's wake
+   list. Otherwise entry ``e`` becomes active, reserves its data buffer and sends
+   LREQ_RD_SHARED, or LREQ_RD_OWN for RdOwn and Upgrade, with src_tag
+   ``{TAG_OUT, e}``.
+#. H's inbound tracker allocates entry ``i``. If A is active in the inbound
+   tracker or the CompAck table, or has an export snoop or eviction in progress,
+   ``i`` parks behind it. A line not homed at H gets LRSP_ERR_COMP, logged at H
+   as ERR_NOT_HOME and at R as ERR_REMOTE_ERROR, and R completes C with
+   FRSP_ERR_COMP. Otherwise ``i`` sends a proxy RdShared or RdOwn with
+   ``self_snoop`` = 1, ``txn`` = ``{TAG_IN, i}`` and ``src`` = 31.
+#. The home agent snoops its caching agents and, by a self-snoop, the bridge. The
+   export snoop engine looks A up in the filter and snoops the remote holders as
+   the socket-level table below says, with responses to ``{TAG_IN, i}``. Snoop
+   data lands in inbound buffer ``i``. The engine answers the home agent with
+   FRSP_SNP_I, FRSP_SNP_S, or FDAT_SNP_DATA from buffer ``i``, and the lookup
+   pins A's way or reserves a way for A.
+#. The home agent's Data reaches ``i``, which sends two data flits to R with tag
+   ``{TAG_OUT, e}`` and meta = grant. Once both are handed to the link, ``i``
+   moves the transaction to a CompAck table entry ``k`` (its pin moves with it),
+   frees itself and returns its REQ credit. If the CompAck table is full, ``i``
+   waits for a free entry, keeping its REQ credit.
+#. Entry ``e`` delivers Data (2 beats, ``home_tag`` = ``{TAG_OUT, e}``) to C.
+   C's CompAck makes ``e`` send LRSP_COMP_ACK (addr A) and retire, and the head
+   of its wake list becomes the owner.
+#. At H, entry ``k`` writes the filter entry (presence = holders left plus R,
+   owner = R for a GRANT_E or GRANT_M, ``nru`` = 1), which releases the pin,
+   sends CompAck (``tag`` = the home agent's ``home_tag``) and retires, waking
+   the next request for A.
+
+A read that the home agent completes with an error is forwarded to R as
+LRSP_ERR_COMP or as GRANT_ERR data. The inbound entry then frees without a
+CompAck table entry, releases its pin without a filter write and sends no
+CompAck.
+
+Remote writeback
+~~~~~~~~~~~~~~~~
+
+The writeback is two-phase on the fabric and on the link.
+
+#. C sends WbReq for A to R's bridge. It takes an outbound entry ``e`` like any
+   request, parking if A is active. Entry ``e`` sends WbGo (``tag`` =
+   ``{TAG_OUT, e}``) and C answers with WbData or WbCancel. On a cancel ``e``
+   retires with no link traffic.
+#. With the data in its buffer, ``e`` sends LREQ_WB (src_tag ``{TAG_OUT, e}``).
+#. H allocates inbound entry ``i`` (parking as for a read) and checks the filter
+   (FOP_CHECK, which pins a hit way). If A is under eviction, or the export
+   search finds an export snoop or eviction of A, ``i`` parks behind it and
+   checks again when it is released.
+#. If R is not the recorded owner, the writeback is stale. ``i`` releases any
+   pin without a write, sends LRSP_WB_COMP, frees and returns its REQ credit,
+   and ``e`` frees on the completion.
+#. If R is the owner, ``i`` sends WbReq (``txn`` = ``{TAG_IN, i}``,
+   ``self_snoop`` = 0). On WbGo it sends LRSP_WB_PULL to ``{TAG_OUT, e}``, and R
+   answers with two data flits to ``{TAG_IN, i}`` (meta DMETA_WB_DATA) or with
+   LRSP_WB_CANCEL if a crossing snoop took the data.
+#. ``i`` sends WbData (2 beats) or WbCancel to the home agent. After data it
+   writes the filter entry with R's presence cleared (invalid when no holder is
+   left). After a cancel it releases the pin without a write. It then sends
+   LRSP_WB_COMP, frees and returns its REQ credit, and ``e`` frees on the
+   completion.
+
+Remote snoop
+~~~~~~~~~~~~
+
+An LSNP from H takes a remote snoop entry ``s`` at R (one SNP credit). Entry
+``s`` searches the outbound tracker for A, broadcasts one fabric snoop to every
+caching agent (``req_node`` = ``home_node`` = 31, ``home_tag`` = ``{TAG_SNP,
+s}``) and collects the combined response. It answers with LRSP_SNP_I or
+LRSP_SNP_S, or with two data flits (meta DMETA_SNP_I or DMETA_SNP_S) to the
+snoop's src_tag, then frees and returns its SNP credit. The crossing rules with
+writebacks at R are in the section on ordering.
+
+Foreign snoop
+~~~~~~~~~~~~~
+
+A home-agent snoop of a local line for a local requester takes a foreign snoop
+entry (one SNP credit) and checks the filter (FOP_CHECK):
+
+* miss: FRSP_SNP_I at once;
+* SnpShared with sharers only: FRSP_SNP_S at once, no link traffic;
+* SnpShared with a remote owner: LSNP_SHARED to the owner;
+* SnpInv with any holder: LSNP_INV to every holder.
+
+The entry answers the home agent, with dirty data as FDAT_SNP_DATA, writes the
+new holders into the filter (invalid when none are left) and frees. During the
+filter's reset sweep every home-agent snoop is answered FRSP_SNP_I at once.
+
+Eviction
+~~~~~~~~
+
+When a lookup reserves a way whose line V is valid, V's address and presence go
+to an eviction entry ``v``. The entry sends LSNP_INV (src_tag ``{TAG_EVICT,
+v}``) to every holder of V. If a holder returns dirty data, ``v`` writes it back
+with WbReq (``txn`` = ``{TAG_EVICT, v}``), WbGo and WbData, and otherwise it
+finishes when all responses are in. The eviction makes no filter access.
+
+Sharer filter
+~~~~~~~~~~~~~
+
+The filter has 2048 sets of 16 ways, set = line address bits 10:0 and tag = bits
+41:11. ``filter_entry_t`` (39 bits):
+
+=======  ============  =========================================================
+bits     field         meaning
+=======  ============  =========================================================
+38:8     tag           line address bits 41:11
+7        valid         entry holds a line
+6:4      presence      bit ``j`` = remote socket ``(socket_id + 1 + j) mod SOCKETS`` holds the line
+3        owner_valid   one remote socket holds the line in E or M
+2:1      owner         index ``j`` of the owning socket
+0        nru           set by every write
+=======  ============  =========================================================
+
+The filter does one array access per cycle, a lookup that reads all 16 ways of
+a set or a write to one set. Its two clients (export snoop engine and inbound
+tracker) are served round-robin, and a lookup answers 3 cycles after it is
+accepted.
+
+Every context that holds a line in flight at the home bridge pins the line's
+way in a pin table of 112 slots (inbound entries 0 to 63, CompAck table 64 to
+95, foreign snoops 96 to 111) until its filter write. A pin slot stores the set,
+the way and the line's tag. A reserved way is pinned for the new line at once,
+while the RAM still holds the old tag until the write. A lookup therefore
+ignores a RAM tag match in a way reserved for another line and reports the line
+as under eviction.
+
+A lookup that misses reserves a victim among the unpinned ways: the lowest
+invalid or retained way first, else the lowest unpinned valid way with ``nru`` =
+0, else the lowest unpinned way. When no unpinned valid way had ``nru`` = 0, the
+filter clears the ``nru`` bits of the set's unpinned ways in a later idle cycle,
+unless a write to that set came first. A lookup that finds all 16 ways pinned
+does not reserve. The waiting self-snoop looks up again after a pin of that set
+is released, and waiting lookups go before new ones in the order in which they
+failed.
+
+At the socket level a remote socket holds a line as a sharer or as the owner
+(E or M). A socket recorded as owner holds the line in exactly one cache,
+because a second local request for the line reaches the home and snoops it. The
+filter changes as follows (Q is a remote socket other than R, and H's own agents
+are not recorded):
+
+=================================  =====================  ==================================  ===================  =====================
+event at H                         filter before          remote snoops                       answer to the home   filter after
+=================================  =====================  ==================================  ===================  =====================
+RdShared from R                    invalid                none                                SNP_I                R, owner R if E
+RdShared from R                    sharers P              none                                SNP_S                P plus R
+RdShared from R                    owner Q or R           LSNP_SHARED to the owner            SNP_S or data        owner and R as sharers
+RdOwn from R                       invalid                none                                SNP_I                R, owner R
+RdOwn from R                       any holder             LSNP_INV to every holder, R too     SNP_I or data        R, owner R
+local SnpShared                    invalid or sharers     none                                SNP_I or SNP_S       unchanged
+local SnpShared                    owner Q                LSNP_SHARED to Q                    SNP_S or data        Q as sharer
+local SnpInv                       any holder             LSNP_INV to every holder            SNP_I or data        invalid
+writeback from R                   owner R                none                                (WbReq)              invalid
+writeback from R                   anything else          none                                none                 unchanged (stale)
+eviction of V                      V valid                LSNP_INV to every holder            (WbReq if dirty)     way given to the new line
+=================================  =====================  ==================================  ===================  =====================
+
+The home agent grants E to a RdShared only on an SNP_I answer, so the "owner R if
+E" write follows the grant in the Data. An owner socket that was snooped shared
+keeps the line in O in one cache, and that cache's later writeback is stale at
+the home bridge because the socket is no longer the recorded owner.
+
+Ordering and crossing rules
+---------------------------
+
+Requests for different lines are independent. We keep no order between them,
+not even between two requests of one requester, and the testbench must not
+expect one. For one line the rules are these:
+
+* At most one transaction per line is active in each tracker. The inbound CAM
+  covers the CompAck table as well as the inbound entries.
+* A request that finds its line active takes an entry in the parked state and
+  joins the tail of the active entry's wake list. When the owner retires, the
+  head of the list becomes the owner and issues, and the rest of the list
+  follows it. Nothing is retried over a link.
+* The CAM has an allocation search port and a snoop search port. The
+  allocation stage also sees the allocations, retirements and hand-overs of the
+  cycles that its CAM result does not yet reflect (the DR-1 bypass). A request
+  whose owner retired with an empty list becomes the owner, and one whose owner
+  handed over joins the new owner's tail. Every parked entry's owner is active.
+* Outbound allocation takes one request per cycle, chosen by rotating priority
+  with compensation: the priority pointer advances by one after every
+  ``ROTATE_QUANTUM`` allocations, and by one more in every cycle in which the
+  requester at the highest priority has no request. The grant goes to the
+  first requester with a head request, counting from the pointer, and the
+  lowest free entry is allocated.
+
+The cases where two operations meet on one line or one resource, and their
+outcomes, follow. The Murphi models described in the document Protocol models
+check the message-level rules and the allocation pipeline with its bypass, and
+their findings are recorded there. DR and SR numbers are the rows of the design
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - outcome
+   * - two local requests for A in R
+     - The later one parks and issues when the earlier one's outbound entry
+       retires (on CompAck from its requester, or on LRSP_WB_COMP for a
+       writeback). Order is allocation order.
+   * - a request for A reaches allocation in the cycle its owner retires, or
+       the cycle after (DR-1)
+     - With an empty wake list the request becomes the owner. If the owner
+       handed over, the request joins the new owner's tail. It is never parked
+       behind a retired or reallocated entry.
+   * - a remote snoop of A at R while R's read of A is outstanding
+     - The snoop is serviced at once against the local caches. H cannot have a
+       grant in flight for R's read, because it snoops A only after the CompAck
+       of the previous grant, and back-invalidations never pick a line in
+       flight.
+   * - a remote snoop of A at R crossing a local Upgrade of A
+     - Serviced at once. The upgrading agent answers from S, so it invalidates
+       on SnpInv, and it later installs the data that LREQ_RD_OWN always
+       returns.
+   * - a remote snoop of A at R, the outbound writeback of A waits for the
+       agent's data (SRCH_BUSY)
+     - The snoop broadcast finds the agent's writeback not yet sent, so the
+       agent answers with data and later sends WbCancel. If the agent's data
+       reaches the entry after the combined response, the snoop entry searches
+       again and takes it.
+   * - a remote snoop of A at R, the outbound writeback holds the data
+       (SRCH_DATA)
+     - The snoop takes the data, answers with data flits and state I, and
+       marks the writeback stale. The writeback then answers LRSP_WB_PULL with
+       LRSP_WB_CANCEL, or frees on LRSP_WB_COMP.
+   * - a remote snoop of A at R, the writeback data already pulled (SRCH_SENT)
+     - Not expected, because the home agent locks A between WbGo and the data.
+       The snoop is answered from the local caches.
+   * - a remote writeback or request of A reaches H while an export snoop or an
+       eviction of A is in progress (DR-8)
+     - It parks behind that context, found by the export search at allocation
+       or as ``rsp_evicting`` at the filter check, and checks the filter again
+       when woken. A writeback is therefore judged only after R has answered
+       the snoop from its writeback buffer.
+   * - a home-agent snoop of A at H (self or foreign) while A is under eviction
+     - It waits for the eviction's remote responses only, takes any dirty data
+       from the eviction buffer and answers with it. The eviction's writeback
+       becomes stale and sends WbCancel on WbGo. A self-snoop then looks A up
+       again. Waiting for the whole eviction would deadlock, because the
+       eviction's WbReq waits for the home agent's lock on A.
+   * - a foreign snoop of A at H while an inbound writeback of A is checked but
+       not yet pulled
+     - The snoop goes to R and takes the data there, so the writeback is
+       cancelled at LRSP_WB_PULL. The inbound entry then sends WbCancel and
+       releases its pin without a write.
+   * - a foreign snoop of A while an inbound read or CompAck table entry holds A
+     - Cannot occur, because the home agent holds A locked until the bridge's
+       CompAck.
+   * - R's next request for A reaches H before H retires the CompAck table
+       entry of R's previous request
+     - The CAM covers the CompAck table, so the request parks behind it. The
+       REQ and RSP VCs are not ordered with each other.
+   * - the self-snoop of a new line picks the way of V while V's grant is in
+       flight (DR-2)
+     - Cannot occur. V's way is pinned from its lookup to its filter write,
+       and victims come from unpinned ways only.
+   * - a lookup of V after V's way was reserved for another line, while the RAM
+       still holds V's tag (SR-1)
+     - The lookup ignores the stale tag (``rsp_evicting``). With an eviction of
+       V active it waits for that eviction, otherwise V is a miss and gets a
+       new way.
+   * - an eviction of V before the first filter check of R's writeback of V
+       (SR-2)
+     - The check reports V under eviction, or the export search finds the
+       eviction, so the writeback parks. The back-invalidation takes the data
+       at R from the writeback buffer, and the writeback is then stale.
+   * - a new remote read of V while V's back-invalidation is in flight
+     - If the eviction is active when the read is allocated, the read parks
+       behind it. Otherwise the self-snoop finds V under eviction and waits for
+       its responses, as above. At R the back-invalidation is serviced at once.
+   * - two lookups in one set with all 16 ways pinned
+     - Neither reserves. Waiting lookups retry in the order in which they failed,
+       ahead of new lookups, each time a pin of the set is released.
+   * - quad, requests for A from two remote sockets in the same cycle
+     - The link switch takes REQ headers from the three links in rotating order,
+       one per cycle, the link served last going to the lowest priority. The
+       second request parks behind the first.
+   * - a local request at H and a remote request for A
+     - Ordered by the home agent in arrival order, because the proxy request
+       is an ordinary request to it.
+   * - two requests competing for a free tracker entry
+     - The allocation arbiter decides, the lowest free entry is used, and a
+       parked request holds its entry.
+   * - one VC out of credits
+     - The other VCs proceed. The transmitter picks among the VCs that have
+       credits.
+   * - a data flit and a control flit ready for the same slot
+     - The data flit goes first, unless the control flit has already waited for
+       one whole line.
+
+Completion bound
+----------------
+
+Every request completes within a bound that follows from the entry counts and
+the latencies below. A request completes when its requester receives the last
+Data beat or an error completion, or WbGo for a writeback, and the time counts
+from the cycle it is offered at the fabric port. The bound assumes:
+
+* the PHY latency ``L`` is at most 24 cycles each way;
+* a home agent sends data or WbGo within ``A`` cycles of taking a request up,
+  its local snoops included and its snoop of the bridge excluded, and serves
+  the requests for one line in arrival order;
+* fair backpressure: every fabric receiver accepts an offered message within
+  ``B`` cycles, and every caching agent answers a snoop, sends its CompAck and
+  sends its writeback data within ``B`` cycles;
+* a caching agent has one request per line outstanding, so at most ``N_R`` = 16
+  requests for a line wait at R and ``N_H`` = 16 local requests wait ahead of
+  the bridge at the home agent;
+* no bit errors, or at most ``REPLAY_LIMIT`` resends of any flit.
+
+The terms, with their values for the duo build at ``L`` = 12, ``A`` = 40, ``B``
+= 16, ``BI_PACK_TIMEOUT`` = 16 and ``ROTATE_QUANTUM`` = 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - term
+     - formula and meaning
+     - value (cycles)
+   * - ``Wq``
+     - 64 + ceil((c_REQ + c_SNP + c_RSP) / 3), the flits that can be queued
+       ahead of a message on one link (DAT credits and the headers that the
+       other VCs' credits allow)
+     - 118 (quad 96)
+   * - ``h``
+     - L + 8 + Wq, plus 1 in quad, one link message
+     - 138
+   * - ``s``
+     - 3B + 9, a remote snoop entry at the peer
+     - 57
+   * - ``Tsnp``
+     - 4h + 2s, a remote snoop as the home bridge sees it, SNP credit wait
+       included
+     - 666
+   * - ``Tloc``
+     - A + Tsnp + 2B, one local transaction that the home agent serves first
+     - 738
+   * - ``Tack``
+     - 2h + 2B + 8, lifetime of a CompAck table entry, the longest wait for
+       one
+     - 316
+   * - ``Trel``
+     - max(2h + 3B + Tack + 10, B + N_H Tloc + A + 2h + 2B + 10), the longest
+       a pin is held after its lookup (a read, or a writeback waiting for WbGo)
+     - 12,182
+   * - ``Wpin``
+     - ceil(80 / 16) Trel, the wait of a self-snoop that found all ways pinned
+       (at most 80 waiting contexts, served 16 per release round)
+     - 60,910
+   * - ``Tself``
+     - 6 + Wpin + (BI_PACK_TIMEOUT + Tsnp) + Tsnp + B, a self-snoop, waiting
+       for an eviction's responses included
+     - 62,280
+   * - ``Thold``
+     - 3 + B + N_H Tloc + A + Tself + 2 + h + 5 + 2B + h + Tack + 3 + B, the
+       time a remote read holds its line at the home bridge
+     - 74,797
+   * - ``Tev``
+     - BI_PACK_TIMEOUT + Tsnp + 3B + N_H Tloc + A + 2, an eviction with a dirty
+       writeback
+     - 12,580
+   * - ``WH``
+     - (S - 2) Thold + Tev, waiting at H behind other sockets' requests and an
+       eviction of the line
+     - 12,580
+   * - ``Tout``
+     - 2 WH + 2 Thold + 2h + 4, an active outbound transaction, REQ credit wait
+       included
+     - 175,034
+   * - ``Tarb``
+     - ceil(((N_R - 1) ROTATE_QUANTUM + 1) / (64 / N_R)) Tout, allocation
+       (at least 64 / N_R lines are active when the outbound tracker is full)
+     - 700,136
+   * - ``Treq``
+     - Tarb + N_R Tout, the bound
+     - 3,500,680
+
+The testbench watchdog is ``Treq``, 3,500,680 cycles for the default duo
+configuration. The quad build gives 8,403,360 cycles and a 24-cycle PHY
+3,728,680 cycles. Runs with bit errors add ``REPLAY_LIMIT`` x (128 + 64 + 2L +
+16) to ``h``, which gives 38,764,680 cycles for the default configuration. A
+test whose traffic never lets two requesters share a line may use ``N_R`` = 1
+and ``N_H`` = 0, which gives 24,964 cycles.
+
+We know the bound is loose. It is dominated by adversarial same-line traffic from all
+32 agents and by self-snoops that find every way of their set pinned, and it has
+not been checked by a proof or a model. Every test also checks at its end that
+every request has completed and every credit has returned.
+
+Power
+-----
+
+Link power states
+~~~~~~~~~~~~~~~~~
+
+The link power states are built later. The rules below are the ones the power
+manager will implement and the tests will check.
+
+Each link is in active, standby or sleep (``pm_state_e`` PM_ACTIVE 0,
+PM_STANDBY 1, PM_SLEEP 2). The power manager of each link counts idle cycles, in
+which the link neither sends nor accepts a sequenced flit, and restarts the
+count at every such flit. Entry is considered when the count reaches
+``STANDBY_IDLE`` (default 64) or ``SLEEP_IDLE`` (default 1024) and all of these
+hold:
+
+* ``CTRL.pm_enable`` is set;
+* no tracker, snoop or eviction entry waits on the link;
+* all credits of the link have returned in both directions, so no credit is
+  owed to the peer;
+* the replay buffer is empty and no replay is being sent.
+
+A threshold of zero disables its state. If ``SLEEP_IDLE`` is not above
+``STANDBY_IDLE`` the link goes to sleep directly. A link in standby that
+reaches ``SLEEP_IDLE`` returns to active and runs the sleep handshake, because
+handshake flits need an active link.
+
+The two ends agree on entry with link flits. These are unsequenced, resent every
+128 cycles until answered and never replayed:
+
+#. The initiator stops sending sequenced flits and sends LCTL_PM_REQ(target).
+#. The responder, if its own entry conditions hold, sends LCTL_PM_ACK(target),
+   sets ``phy_pm_req`` to the target and is committed. Otherwise it sends
+   LCTL_PM_NAK and the initiator returns to normal operation.
+#. The initiator, on LCTL_PM_ACK, sets ``phy_pm_req`` to the target. This is
+   its acknowledgement, and it is then committed.
+#. The PHY enters the state only when both ends request it. This two-sided
+   entry is the commit point. It raises ``phy_pm_ack`` at both ends, and both
+   transmitters stop.
+
+Before it is committed, a side may abort. A responder aborts by answering
+LCTL_PM_NAK. The initiator withdraws with LCTL_PM_WAKE and returns to normal
+operation at once, resending LCTL_PM_WAKE until it sees LCTL_PM_NAK or a
+sequenced flit from the responder, and it ignores a late LCTL_PM_ACK. A
+committed responder that receives LCTL_PM_WAKE or a sequenced flit returns
+``phy_pm_req`` to PM_ACTIVE and answers LCTL_PM_NAK. This is safe, because the
+PHY does not enter while one end still requests PM_ACTIVE. A committed side
+never aborts on its own. New work that reaches it waits for the entry and then
+starts an exit. A
+handshake flit with a bad CRC is dropped and the sender resends it, and the
+receiver's replay request that the drop causes finds nothing to resend. When
+both ends send LCTL_PM_REQ, the request of the lower socket number wins and the
+other end answers it as responder. Because both replay buffers are empty at the
+commit point, a replay that a receiver still awaits then can only follow a
+dropped idle or link flit, and it is cleared on entry.
+
+A new request or snoop that needs the link, or ``phy_wake``, starts an exit. The
+bridge sets ``phy_pm_req`` to PM_ACTIVE, the PHY raises ``phy_wake`` at the far
+end, whose bridge does the same, and the PHY reports the active state on
+``phy_pm_ack``. The exit starts at the fabric port's address decode, and the
+bridge adds at most 8 cycles to the PHY's exit time, from the request at the
+fabric port to its first flit at the PHY.
+
+The testbench PHY model uses these times:
+
+=======  ==========  =========
+state    entry       exit
+=======  ==========  =========
+standby  8 cycles    32 cycles
+sleep    32 cycles   256 cycles
+=======  ==========  =========
+
+Tracker clock gating
+~~~~~~~~~~~~~~~~~~~~
+
+The 64 entries of each tracker form 8 groups of 8. The state flops of a group
+run on a clock gated by the group's enable, through ``sfx_clock_gate``, which
+maps to the library's integrated clock-gate cell. A group is enabled while any
+of its entries is valid or is being allocated, or while its bit of
+``CTRL.group_force_on`` is set. Allocation takes the lowest free entry, so a
+light load keeps the upper groups gated.
+
+Filter retention
+~~~~~~~~~~~~~~~~
+
+The filter fills the lowest invalid way of a set and counts the valid entries
+of every way. A way whose count is zero is flagged on ``filter_way_retain`` and
+may be held in retention. A flagged way is not read, and its entries count as
+invalid. Before the first write to a flagged way the flag drops
+``FILTER_WAKE_DELAY`` cycles (default 8) ahead of the write, which waits if
+needed. During the reset sweep no way is flagged.
+
+Reset
+-----
+
+The bridge has one clock domain and one synchronous active-low reset,
+``rst_n``, held low for at least one cycle. ``rst_platform`` tells the two kinds
+apart:
+
+* A platform reset (``rst_platform`` = 1) resets every socket together and
+  clears isolation.
+* A bridge-only reset (``rst_platform`` = 0) resets the bridge while the rest of
+  its socket keeps running. The bridge comes up isolated and stays so until a
+  platform reset.
+
+Ports in reset and after it
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``rst_n`` is low no port accepts a transfer. The bridge ignores its
+fabric, PHY and APB inputs, and the platform must not pulse credits to it.
+
+========================  ======================  ================================================================
+port                      while ``rst_n`` is low  first cycle after reset
+========================  ======================  ================================================================
+``fab_*_in_credit``       0                       initial credits may start (2 per requester, 16 SNP, 16 RSP, 16 DAT), one pulse per cycle per port bit
+``fab_*_out_valid``       0                       0, the bridge has no egress credits yet
+``fab_*_out_credit``      ignored                 counted, the fabric pulses its initial credits from this cycle on
+``phy_tx_valid``          0                       0 until ``phy_link_up`` is seen high, then a flit in every slot (never when isolated)
+``phy_pm_req``            PM_ACTIVE               PM_ACTIVE
+``apb_pready``            0                       1, an access in this cycle completes normally
+``apb_pslverr``           0                       as decoded
+``irq``                   0                       0, an isolated bridge logs ERR_ISOLATED in this cycle and raises ``irq`` in the next
+``filter_way_retain``     0                       0 until the reset sweep ends
+========================  ======================  ================================================================
+
+Data outputs are don't-care while their valid is low. Counters, tracker state,
+credit counters, sequence numbers (0) and acks (127) restart, and registers take
+their reset values. A fabric request that arrives after reset with an initial
+credit is accepted normally.
+
+The filter RAMs are not reset. After either reset the filter writes every row of
+every way invalid, one row per cycle for 2048 cycles, and then sets
+``STATUS.filter_ready``. Until then:
+
+* it accepts no lookup;
+* the bridge returns no link REQ credits to its peers, so no remote request can
+  arrive;
+* every home-agent snoop is answered FRSP_SNP_I at once, which is exact after a
+  platform reset because nothing has been exported.
+
+Link-up
+~~~~~~~
+
+After reset a link waits for ``phy_link_up``. From the first cycle it sees the
+link up the transmitter sends idle flits and credit flits with the initial SNP,
+RSP and DAT credits, and the REQ credits once the sweep has ended. Sequence
+numbers start at 0 and acks at 127. In quad the beat framing starts at the first
+valid beat. A fall of ``phy_link_up`` after the link was up, outside reset, is a
+fatal link error.
+
+Isolation after a bridge-only reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a bridge-only reset the bridge cannot know what its socket exported, so it
+comes up isolated (``STATUS.isolated`` = 1) and logs ERR_ISOLATED with an
+interrupt. While isolated:
+
+* the links are held down, with ``phy_tx_valid`` low, and received flits are
+  ignored;
+* every home-agent snoop is answered FRSP_SNP_POISON;
+* home-agent data or responses that match no entry are sunk, and Data is
+  acknowledged with CompAck to its sender (``tag`` = its ``home_tag``);
+* every local request to a remote line, and every unmapped or local one, gets
+  FRSP_ERR_COMP;
+* the registers work normally.
+
+The rest of the socket sees the bridge's reset as well. The platform signals it
+to the socket's agents, which end every open transaction with the bridge before
+the bridge leaves reset: home agents release the lines locked by bridge proxy
+requests and treat snoops outstanding to the bridge as poisoned responses,
+caching agents complete their requests outstanding at the bridge with an error,
+and every agent resets its credit counts toward the bridge and pulses its
+initial credits again after the reset. The testbench models do this.
+
+The bridge's side of the PHY is reset with the bridge, so the link goes down at
+both ends. The peer sees ``phy_link_up`` fall and treats it as a fatal link
+error, draining every entry that waits on that link. It stays drained until its
+own next reset.
+
+Fatal link error and drain
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A replay that would exceed ``REPLAY_LIMIT``, or a fall of ``phy_link_up``
+outside reset, sets ``STATUS.link_fatal`` for that link, logs the error and
+raises the interrupt. The link stops sending, and everything that waits on it is
+drained:
+
+* outbound reads complete with Data GRANT_ERR and poison (2 beats), outbound
+  writebacks with FRSP_ERR_COMP;
+* inbound entries and CompAck table entries of that socket send CompAck to the
+  home agent for any grant they hold, release their pins and free;
+* export snoops and evictions waiting on that socket count it as answered, and
+  the home agent gets FRSP_SNP_POISON;
+* new requests for lines homed on that socket complete with FRSP_ERR_COMP.
+
+Only a reset clears the state.
+
+Errors
+------
+
+Every error sets its sticky bit in ``ERR_STATUS``, and the first one since the
+log was last cleared is captured with its source and line address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 30 34 12
+
+   * - code
+     - value
+     - error
+     - action
+     - irq after reset
+   * - ERR_UNMAPPED
+     - 1
+     - fabric request to a local or unmapped address
+     - FRSP_ERR_COMP to the requester, no link traffic
+     - no
+   * - ERR_NOT_HOME
+     - 2
+     - link request for a line not homed here
+     - LRSP_ERR_COMP to the requesting bridge
+     - no
+   * - ERR_CRC
+     - 3
+     - flit with a bad CRC
+     - flit dropped, replay requested, counted in ``CRC_COUNT``
+     - no
+   * - ERR_REPLAY_LIMIT
+     - 4
+     - a flit would be resent more than ``REPLAY_LIMIT`` times
+     - fatal link error, drain
+     - yes
+   * - ERR_LINK_DOWN
+     - 5
+     - ``phy_link_up`` fell outside reset
+     - fatal link error, drain
+     - yes
+   * - ERR_NO_ENTRY
+     - 6
+     - message with no matching entry or in a wrong state, or a fabric request from a node above 15
+     - message dropped, its credit still returned
+     - yes
+   * - ERR_ISOLATED
+     - 7
+     - bridge came out of a bridge-only reset
+     - isolation
+     - yes
+   * - ERR_REMOTE_ERROR
+     - 8
+     - request completed with an error by the peer
+     - FRSP_ERR_COMP, or GRANT_ERR data for a drained read, to the requester
+     - no
+
+An APB access to an unmapped or unaligned address completes with
+``apb_pslverr`` and changes nothing. The source field uses ``err_source_e``:
+fabric port 0, outbound tracker 1, inbound tracker 2, export snoop engine 3,
+filter 4, links 0 to 2 as 5 to 7, power manager 8.
+
+Registers
+---------
+
+The configuration block is an APB slave with a 12-bit byte address and 32-bit
+registers. Accesses have no wait states. A write to a RW field takes effect in
+the cycle after the access phase. Unlisted bits read as zero and ignore writes,
+and a write to a RO register is ignored without an error. An access to an
+unlisted offset, or with ``apb_paddr[1:0]`` not zero, completes with
+``apb_pslverr``.
+
+=====================  ======  ==========================  ====  =============  ===================================================================
+register               offset  field                       type  reset          meaning
+=====================  ======  ==========================  ====  =============  ===================================================================
+ID                     0x000   31:0                        RO    0x53465842     block identification
+VERSION                0x004   31:16 major, 15:0 minor     RO    0x00010000     register map version 1.0
+BUILD                  0x008   3:0 sockets                 RO    2 or 4         build constants, 0x10404012 duo and 0x10404034 quad
+BUILD                          7:4 links                   RO    1 or 3
+BUILD                          15:8 outbound entries       RO    64
+BUILD                          23:16 inbound entries       RO    64
+BUILD                          31:24 filter ways           RO    16
+SOCKET                 0x00C   1:0 socket                  RO    strap          ``socket_id``
+STATUS                 0x010   0 filter_ready              RO    0              filter reset sweep finished
+STATUS                         1 isolated                  RO    see text       set by a bridge-only reset, cleared only by a platform reset
+STATUS                         6:4 link_up                 RO    0              ``phy_link_up`` per link
+STATUS                         10:8 link_fatal             RO    0              fatal link error per link
+STATUS                         21:16 link_pm               RO    0              ``pm_state_e`` of link ``l`` in bits 17+2l:16+2l (built later, reads 0)
+CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep (built later)
+CTRL                           15:8 group_force_on         RW    0              keep tracker group ``g`` clocked in both trackers
+ROTATE_QUANTUM         0x020   15:0                        RW    1              allocations between pointer advances, 0 acts as 1
+REPLAY_LIMIT           0x024   7:0                         RW    8              resends of one flit before a fatal link error
+BI_PACK_TIMEOUT        0x028   7:0                         RW    16             cycles a back-invalidation header may wait for packing
+FILTER_WAKE_DELAY      0x02C   7:0                         RW    8              cycles from retention exit of a way to its first write
+STANDBY_IDLE           0x030   15:0                        RW    64             idle cycles before standby, 0 disables (built later)
+SLEEP_IDLE             0x034   15:0                        RW    1024           idle cycles before sleep, 0 disables (built later)
+ERR_STATUS             0x040   8:1                         RW1C  0              sticky bit per ``err_code_e`` value
+ERR_FIRST              0x044   31 valid                    RO    0              first error captured
+ERR_FIRST                      11:8 source                 RO    0              ``err_source_e`` of the first error
+ERR_FIRST                      3:0 code                    RO    0              ``err_code_e`` of the first error
+ERR_ADDR_LO            0x048   31:0                        RO    0              line address bits 31:0 of the first error
+ERR_ADDR_HI            0x04C   9:0                         RO    0              line address bits 41:32 of the first error
+ERR_COUNT              0x050   31:0                        RO    0              errors logged except ERR_CRC, saturating
+CRC_COUNT              0x054   31:0                        RO    0              CRC errors on all links, saturating
+IRQ_ENABLE             0x060   8:1                         RW    0x0F0          interrupt enable per ``err_code_e`` value
+IRQ_STATUS             0x064   8:1                         RO    0              ERR_STATUS AND IRQ_ENABLE, ``irq`` is their OR
+ADDR_BASE r            0x100   27:0                        RW    0              first 1 MiB block (PA[47:20]) of range ``r``, at 0x100 + 16r
+ADDR_LIMIT r           0x104   27:0                        RW    0              last 1 MiB block of range ``r``, inclusive, at 0x104 + 16r
+ADDR_ATTR r            0x108   0 valid, 5:4 home           RW    0              range ``r`` valid and its home socket, at 0x108 + 16r
+LINK_DATA_FIRST l      0x200   31:0                        RO    0              data flits sent for the first time on link ``l``, at 0x200 + 32l
+LINK_SLOTS l           0x204   31:0                        RO    0              flit slots of link ``l`` while up and active
+LINK_REPLAYED l        0x208   31:0                        RO    0              flits resent on link ``l``
+LINK_SLEEP l           0x20C   31:0                        RO    0              cycles link ``l`` spent in sleep (built later)
+LINK_STANDBY l         0x210   31:0                        RO    0              cycles link ``l`` spent in standby (built later)
+GROUP_ON               0x280   31:0                        RO    0              enabled group-cycles, summed over the 16 groups of both trackers
+CYCLES                 0x284   31:0                        RO    0              cycles since reset
+=====================  ======  ==========================  ====  =============  ===================================================================
+
+Notes on the fields:
+
+* ``STATUS.isolated`` reads 1 after a bridge-only reset and 0 after a platform
+  reset.
+* The 0x200 counters are built later. They count from reset and wrap at 2^32.
+  The duo build has only link 0, so its link 1 and link 2 blocks (0x220 to
+  0x250) are unmapped.
+* ERR_CRC sets its sticky bit and counts in ``CRC_COUNT`` only. It is neither
+  captured as the first error nor counted in ``ERR_COUNT``.
+* When a write to ``ERR_STATUS`` leaves it all zero, ``ERR_FIRST.valid`` clears
+  and the next error is captured. Errors in one cycle from several sources all
+  set their sticky bits and all count, and the lowest source number is
+  captured. Errors without a line address capture an address of zero.
+* ``irq`` follows ``IRQ_STATUS`` one cycle later.
+* The address map compares PA[47:20] of a request. The lowest valid range with
+  BASE <= PA[47:20] <= LIMIT gives the home socket. A request that matches no
+  valid range, or whose home is the bridge's own socket, is an ERR_UNMAPPED
+  request. A change of the map applies to requests decoded after the write, and
+  software must not move a range that has requests in flight.
+
+A C header for software, ``include/sfx_scb_regs.h``, describes the same map.
+
+Measuring the targets
+---------------------
+
+The targets are those of the requirements. ``make test`` measures them with
+testbench monitors on the top-level ports and the PHY model, independent of the
+bridge's own counters, and the test reports the figure with the name of the
+test. The power targets need the link power states, which are built later, so
+their tests are not yet in the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 50 18
+
+   * - target
+     - figure
+     - measure
+     - test (``make test``)
+   * - link slot efficiency, duo
+     - at least 85 %
+     - Data flits sent for the first time over all flit slots, in the data
+       direction of one-way saturating 64-byte reads, over a 20,000-cycle
+       window. Measured twice, before the filter fills and in the evicting
+       steady state.
+     - ``sys/eff_fresh``, ``sys/eff_evicting``, ``sys/eff_max_latency``
+   * - execution skew
+     - at most 0.02
+     - (Tmax - Tmin) / Tmax of the completion times of 16 requesters with equal
+       work, outbound pool saturated, at least 100 reads each
+     - ``sys/skew_16``
+   * - sleep residency at 10 % bursty load
+     - at least 50 %
+     - cycles in sleep over all cycles, with the PHY times of the section on
+       power
+     - ``sys/pm_residency`` (later)
+   * - tracker clock enables at that load
+     - at most 15 %
+     - enabled group-cycles over all group-cycles
+     - ``sys/pm_residency`` (later)
+   * - wake overhead
+     - at most 8 cycles
+     - request at the fabric port to its first flit at the PHY, minus the PHY's
+       exit time
+     - ``sys/pm_wake`` (later)
+
+Link slot efficiency follows the memory-bandwidth-efficiency measure of the
+thesis The Microcode Level Timeslicing Processor Architecture (section 1.2),
+applied to link slots. In the test, the 16 caching agents of socket R keep their
+request queues full of RdShared requests for distinct lines homed at H, and H's
+own agents are idle. A monitor decodes every flit that H's bridge hands to the
+PHY. A useful slot is a data flit whose sequence number has not been sent
+before, and all slots are all flit slots while the link is up. The first window
+starts after the first 64 data flits. The evicting window starts once every read
+causes a back-invalidation, which the monitor sees as LSNP_INV headers with a
+TAG_EVICT src_tag. The test may confine its lines to a subset of at least 64
+filter sets so that it reaches that state sooner. ``sys/eff_max_latency``
+repeats the fresh measurement with a 24-cycle PHY.
+
+Execution skew is the measure of section 7.3.4 of the same thesis. The 16
+requesters of R start together, each issues 100 RdShared requests for distinct
+remote lines, and their queues stay full, so the 64 outbound entries are all in
+use. ``T_r`` is the cycle of the last completion of requester ``r``, counted
+from the start, and the skew is ``(max T_r - min T_r) / max T_r`` with the
+register defaults.
+
+The 10 % bursty load is a burst of 512 RdShared requests from R to lines homed
+at H (32 per requester, issued as fast as the credits allow) every 10,240
+cycles, so the reads use
+10 % of the data slots. Sleep residency and clock enables are measured over ten
+periods after the first, with the register defaults. Sleep cycles are those in
+which the PHY model reports sleep at R's end. Group enables are sampled at the
+enable inputs of the 16 tracker clock gates of each bridge, and the larger of
+the two bridges' figures is reported. The wake overhead is
+taken for every request offered at the fabric port while its link is in
+standby or sleep, and its largest value is reported.
+
