@@ -1,0 +1,35 @@
+`verilator_config
+
+// RAM WRAPPERS
+// The last macro column of a width that is not a multiple of the macro width
+// is padded, and its padding bits are never read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_ram_1p.sv" -match "*'macro_rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_ram_1r1w.sv" -match "*'macro_rdata'*"
+
+// POWER MANAGER
+// way_empty is read only by the bound checker sfx_power_mgr_chk.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'way_empty'*"
+
+// LINK POWER STATES
+// These signals are for the link power states, which are not built yet. The
+// waivers go when the link reads them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_cfg_if.sv" -match "*'standby_idle'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_cfg_if.sv" -match "*'sleep_idle'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_cfg_if.sv" -match "*'pm_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_bridge.sv" -match "*'lk_busy'*"
+
+// INTERFACE CLOCKS
+// Every interface takes clk and rst_n so that assertions can be placed inside
+// it. None reads them yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_*_if.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_*_if.sv" -match "*'rst_n'*"
+
+// ADDRESS DECODE
+// Ranges are 1 MiB aligned, so line address bits 13:0 take no part in the decode.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_addr_decode.sv" -match "*'addr'[13:0]*"
+
+// SHARED PACKAGE
+// Protocol constants that only the testbenches use.
+lint_off -rule UNUSEDPARAM -file "*rtl/sfx_pkg.sv" -match "*'LINE_DATA_W'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/sfx_pkg.sv" -match "*'NODE_HOME_BASE'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/sfx_pkg.sv" -match "*'PHY_LATENCY_MAX'*"
