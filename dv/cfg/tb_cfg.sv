@@ -1,0 +1,616 @@
+// Testbench of the register block through its APB port.
+module tb_cfg;
+  import sfx_pkg::*;
+
+  localparam int SOCKETS = 2;
+  localparam int LINKS = SOCKETS - 1;
+  localparam int WATCHDOG = 20000;
+  localparam int MAX_WAIT_STATES = 1;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER TABLE
+  // ---------------------------------------------------------------------------
+  // Offsets and reset values of the register table. VERSION, the BUILD and
+  // CTRL layouts and the IRQ_ENABLE reset value are the register header's.
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] VERSION = 12'h004;
+  localparam logic [11:0] BUILD = 12'h008;
+  localparam logic [11:0] SOCKET = 12'h00C;
+  localparam logic [11:0] STATUS = 12'h010;
+  localparam logic [11:0] CTRL = 12'h014;
+  localparam logic [11:0] ROTATE_QUANTUM = 12'h020;
+  localparam logic [11:0] REPLAY_LIMIT = 12'h024;
+  localparam logic [11:0] BI_PACK_TIMEOUT = 12'h028;
+  localparam logic [11:0] FILTER_WAKE_DELAY = 12'h02C;
+  localparam logic [11:0] STANDBY_IDLE = 12'h030;
+  localparam logic [11:0] SLEEP_IDLE = 12'h034;
+  localparam logic [11:0] ERR_STATUS = 12'h040;
+  localparam logic [11:0] ERR_FIRST = 12'h044;
+  localparam logic [11:0] ERR_ADDR_LO = 12'h048;
+  localparam logic [11:0] ERR_ADDR_HI = 12'h04C;
+  localparam logic [11:0] ERR_COUNT = 12'h050;
+  localparam logic [11:0] CRC_COUNT = 12'h054;
+  localparam logic [11:0] IRQ_ENABLE = 12'h060;
+  localparam logic [11:0] IRQ_STATUS = 12'h064;
+  localparam logic [11:0] MAP_BASE = 12'h100;
+
+  localparam logic [31:0] ID_VALUE = 32'h5346_5842;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] BUILD_VALUE = {8'd16, 8'd64, 8'd64, 4'd1, 4'd2};
+  localparam logic [31:0] CTRL_RESET = 32'h0000_0001;
+  localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_01FE;
+
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] reset_value;
+    logic [31:0] mask;  // writable bits
+  } rw_reg_t;
+
+  localparam int RW_REGS = 8;
+  rw_reg_t rw_regs[RW_REGS];
+
+  initial begin
+    rw_regs[0] = '{CTRL, CTRL_RESET, 32'h0000_FF01};
+    rw_regs[1] = '{ROTATE_QUANTUM, 32'd64, 32'h0000_FFFF};
+    rw_regs[2] = '{REPLAY_LIMIT, 32'd8, 32'h0000_00FF};
+    rw_regs[3] = '{BI_PACK_TIMEOUT, 32'd16, 32'h0000_00FF};
+    rw_regs[4] = '{FILTER_WAKE_DELAY, 32'd8, 32'h0000_00FF};
+    rw_regs[5] = '{STANDBY_IDLE, 32'd64, 32'h0000_FFFF};
+    rw_regs[6] = '{SLEEP_IDLE, 32'd1024, 32'h0000_FFFF};
+    rw_regs[7] = '{IRQ_ENABLE, IRQ_ENABLE_RESET, 32'h0000_01FE};
+  end
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                   clk = 1'b0;
+  logic                   rst_n = 1'b0;
+  logic                   rst_platform = 1'b1;
+  socket_t                socket_id = 2'd1;
+
+  logic                   psel = 1'b0;
+  logic                   penable = 1'b0;
+  logic                   pwrite = 1'b0;
+  logic       [     11:0] paddr = '0;
+  logic       [     31:0] pwdata = '0;
+  logic       [     31:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+
+  logic                   filter_ready = 1'b0;
+  logic       [LINKS-1:0] link_up = '0;
+  logic       [LINKS-1:0] link_fatal = '0;
+  err_event_t             err_fp = '0;
+  err_event_t             err_ot = '0;
+  err_event_t             err_it = '0;
+  err_event_t             err_xs = '0;
+  err_event_t             err_filter = '0;
+  err_event_t             err_link            [LINKS];
+  logic                   irq;
+
+  always #5 clk = !clk;
+
+  sfx_cfg_if cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sfx_cfg #(
+      .SOCKETS(SOCKETS)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_platform(rst_platform),
+      .socket_id   (socket_id),
+      .apb_psel    (psel),
+      .apb_penable (penable),
+      .apb_pwrite  (pwrite),
+      .apb_paddr   (paddr),
+      .apb_pwdata  (pwdata),
+      .apb_prdata  (prdata),
+      .apb_pready  (pready),
+      .apb_pslverr (pslverr),
+      .cfg         (cfg.cfg),
+      .filter_ready(filter_ready),
+      .link_up     (link_up),
+      .link_fatal  (link_fatal),
+      .err_fp      (err_fp),
+      .err_ot      (err_ot),
+      .err_it      (err_it),
+      .err_xs      (err_xs),
+      .err_filter  (err_filter),
+      .err_link    (err_link),
+      .irq         (irq)
+  );
+
+  bind sfx_cfg sfx_cfg_chk #(
+      .LINKS(LINKS)
+  ) u_cfg_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .isolated   (isolated_q),
+      .err_fp     (err_fp),
+      .err_ot     (err_ot),
+      .err_it     (err_it),
+      .err_xs     (err_xs),
+      .err_filter (err_filter),
+      .err_link   (err_link)
+  );
+
+  // ---------------------------------------------------------------------------
+  // WATCHDOG AND CHECKS
+  // ---------------------------------------------------------------------------
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: test did not end within %0d cycles", WATCHDOG);
+    end
+  end
+
+  task automatic check(string what, logic [63:0] got, logic [63:0] expected);
+    if (got !== expected) begin
+      errors++;
+      $display("ERROR %s: got %h, expected %h", what, got, expected);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // APB DRIVER
+  // ---------------------------------------------------------------------------
+  // Called at a falling edge, returns at a falling edge.
+  task automatic apb_access(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                            output logic [31:0] read_value, output logic error);
+    int waits = 0;
+
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+    end
+    if (waits > MAX_WAIT_STATES) begin
+      errors++;
+      $display("ERROR access to %h took %0d wait states", addr, waits);
+    end
+    read_value = prdata;
+    error = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    logic error;
+    apb_access(1'b1, addr, data, unused, error);
+    check($sformatf("PSLVERR on write to %h", addr), 64'(error), 64'(0));
+  endtask
+
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data);
+    logic error;
+    apb_access(1'b0, addr, '0, data, error);
+    check($sformatf("PSLVERR on read of %h", addr), 64'(error), 64'(0));
+  endtask
+
+  task automatic expect_read(string what, logic [11:0] addr, logic [31:0] expected);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check(what, 64'(data), 64'(expected));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESET AND ERROR EVENTS
+  // ---------------------------------------------------------------------------
+  task automatic apply_reset(logic platform);
+    @(negedge clk);
+    rst_n = 1'b0;
+    rst_platform = platform;
+    repeat (4) begin
+      @(negedge clk);
+      check("PREADY in reset", 64'(pready), 64'(0));
+    end
+    rst_n = 1'b1;
+  endtask
+
+  task automatic pulse_events(err_event_t fp, err_event_t ot, err_event_t it, err_event_t xs,
+                              err_event_t filter, err_event_t link0);
+    err_fp = fp;
+    err_ot = ot;
+    err_it = it;
+    err_xs = xs;
+    err_filter = filter;
+    err_link[0] = link0;
+    @(negedge clk);
+    err_fp = '0;
+    err_ot = '0;
+    err_it = '0;
+    err_xs = '0;
+    err_filter = '0;
+    err_link[0] = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  function automatic err_event_t make_event(err_code_e code, err_source_e source, line_addr_t addr);
+    err_event_t event_out;
+    event_out.valid  = 1'b1;
+    event_out.code   = code;
+    event_out.source = source;
+    event_out.addr   = addr;
+    return event_out;
+  endfunction
+
+  function automatic logic [31:0] err_bit(err_code_e code);
+    return 32'(1) << code;
+  endfunction
+
+  function automatic logic [31:0] first_word(err_code_e code, err_source_e source);
+    return 32'h8000_0000 | (32'(source) << 4) | 32'(code);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_values();
+    expect_read("ID", ID, ID_VALUE);
+    expect_read("VERSION", VERSION, VERSION_VALUE);
+    expect_read("BUILD", BUILD, BUILD_VALUE);
+    expect_read("SOCKET", SOCKET, 32'(socket_id));
+    expect_read("STATUS", STATUS, 32'h0);
+    for (int i = 0; i < RW_REGS; i++) begin
+      expect_read($sformatf("reset value at %h", rw_regs[i].offset), rw_regs[i].offset,
+                  rw_regs[i].reset_value);
+    end
+    expect_read("ERR_STATUS", ERR_STATUS, 32'h0);
+    expect_read("ERR_FIRST", ERR_FIRST, 32'h0);
+    expect_read("ERR_ADDR_LO", ERR_ADDR_LO, 32'h0);
+    expect_read("ERR_ADDR_HI", ERR_ADDR_HI, 32'h0);
+    expect_read("ERR_COUNT", ERR_COUNT, 32'h0);
+    expect_read("CRC_COUNT", CRC_COUNT, 32'h0);
+    expect_read("IRQ_STATUS", IRQ_STATUS, 32'h0);
+    for (int r = 0; r < ADDR_RANGES; r++) begin
+      expect_read($sformatf("range %0d BASE", r), MAP_BASE + 12'(16 * r), 32'h0);
+      expect_read($sformatf("range %0d LIMIT", r), MAP_BASE + 12'(16 * r + 4), 32'h0);
+      expect_read($sformatf("range %0d ATTR", r), MAP_BASE + 12'(16 * r + 8), 32'h0);
+    end
+    check("irq", 64'(irq), 64'(0));
+
+    // status inputs
+    filter_ready = 1'b1;
+    link_up = '1;
+    @(negedge clk);
+    expect_read("STATUS ready and up", STATUS, 32'h0000_0005);
+    link_fatal = '1;
+    @(negedge clk);
+    expect_read("STATUS fatal", STATUS, 32'h0000_0025);
+  endtask
+
+  task automatic test_rw_fields();
+    logic [31:0] value;
+
+    for (int i = 0; i < RW_REGS; i++) begin
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        case (pattern)
+          0: value = 32'hFFFF_FFFF;
+          1: value = 32'h0000_0000;
+          2: value = 32'hA5A5_A5A5;
+          default: value = $urandom();
+        endcase
+        apb_write(rw_regs[i].offset, value);
+        expect_read($sformatf("RW %h after writing %h", rw_regs[i].offset, value),
+                    rw_regs[i].offset, value & rw_regs[i].mask);
+      end
+    end
+
+    // fields seen by the units
+    apb_write(CTRL, 32'h0000_5A01);
+    apb_write(ROTATE_QUANTUM, 32'd1234);
+    apb_write(REPLAY_LIMIT, 32'd3);
+    apb_write(BI_PACK_TIMEOUT, 32'd77);
+    apb_write(FILTER_WAKE_DELAY, 32'd5);
+    apb_write(STANDBY_IDLE, 32'd300);
+    apb_write(SLEEP_IDLE, 32'd40000);
+    check("cfg.pm_enable", 64'(cfg.pm_enable), 64'(1));
+    check("cfg.group_force_on", 64'(cfg.group_force_on), 64'(8'h5A));
+    check("cfg.rotate_quantum", 64'(cfg.rotate_quantum), 64'(1234));
+    check("cfg.replay_limit", 64'(cfg.replay_limit), 64'(3));
+    check("cfg.bi_pack_timeout", 64'(cfg.bi_pack_timeout), 64'(77));
+    check("cfg.filter_wake_delay", 64'(cfg.filter_wake_delay), 64'(5));
+    check("cfg.standby_idle", 64'(cfg.standby_idle), 64'(300));
+    check("cfg.sleep_idle", 64'(cfg.sleep_idle), 64'(40000));
+    check("cfg.socket_id", 64'(cfg.socket_id), 64'(socket_id));
+    check("cfg.isolated", 64'(cfg.isolated), 64'(0));
+
+    // address map
+    for (int r = 0; r < ADDR_RANGES; r++) begin
+      logic [31:0] base = $urandom();
+      logic [31:0] limit = $urandom();
+      logic [31:0] attr = $urandom();
+      apb_write(MAP_BASE + 12'(16 * r), base);
+      apb_write(MAP_BASE + 12'(16 * r + 4), limit);
+      apb_write(MAP_BASE + 12'(16 * r + 8), attr);
+      expect_read($sformatf("range %0d BASE", r), MAP_BASE + 12'(16 * r), base & 32'h0FFF_FFFF);
+      expect_read($sformatf("range %0d LIMIT", r), MAP_BASE + 12'(16 * r + 4),
+                  limit & 32'h0FFF_FFFF);
+      expect_read($sformatf("range %0d ATTR", r), MAP_BASE + 12'(16 * r + 8), attr & 32'h31);
+      check($sformatf("cfg range %0d base", r), 64'(cfg.addr_map[r].base), 64'(base[27:0]));
+      check($sformatf("cfg range %0d limit", r), 64'(cfg.addr_map[r].limit), 64'(limit[27:0]));
+      check($sformatf("cfg range %0d valid", r), 64'(cfg.addr_map[r].valid), 64'(attr[0]));
+      check($sformatf("cfg range %0d home", r), 64'(cfg.addr_map[r].home), 64'(attr[5:4]));
+    end
+
+    // read-only registers ignore writes without an error
+    apb_write(ID, 32'h0);
+    apb_write(BUILD, 32'h0);
+    apb_write(ERR_FIRST, 32'hFFFF_FFFF);
+    apb_write(ERR_COUNT, 32'hFFFF_FFFF);
+    expect_read("ID after write", ID, ID_VALUE);
+    expect_read("BUILD after write", BUILD, BUILD_VALUE);
+    expect_read("ERR_FIRST after write", ERR_FIRST, 32'h0);
+    expect_read("ERR_COUNT after write", ERR_COUNT, 32'h0);
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] offsets[$] = '{
+        12'h018,
+        12'h01C,
+        12'h038,
+        12'h03C,
+        12'h058,
+        12'h05C,
+        12'h068,
+        12'h0FC,
+        12'h10C,
+        12'h17C,
+        12'h180,
+        12'h200,
+        12'h218,
+        12'hFFC,
+        12'h001,
+        12'h022,
+        12'h102
+    };
+    logic [31:0] data;
+    logic error;
+
+    foreach (offsets[i]) begin
+      apb_access(1'b0, offsets[i], '0, data, error);
+      check($sformatf("PSLVERR on read of %h", offsets[i]), 64'(error), 64'(1));
+      apb_access(1'b1, offsets[i], 32'hFFFF_FFFF, data, error);
+      check($sformatf("PSLVERR on write to %h", offsets[i]), 64'(error), 64'(1));
+    end
+
+    // the failed writes changed nothing
+    for (int i = 0; i < RW_REGS; i++) begin
+      expect_read($sformatf("%h after unmapped writes", rw_regs[i].offset), rw_regs[i].offset,
+                  rw_regs[i].reset_value);
+    end
+    expect_read("range 0 BASE after unmapped writes", MAP_BASE, 32'h0);
+  endtask
+
+  task automatic test_err_log();
+    line_addr_t addr_a = 42'h2AB_CDEF_0123;
+    line_addr_t addr_b = 42'h155_0000_4567;
+    err_event_t none = '0;
+
+    // one event
+    pulse_events(none, make_event(ERR_NO_ENTRY, SRC_OUT_TRACKER, addr_a), none, none, none, none);
+    expect_read("ERR_STATUS one", ERR_STATUS, err_bit(ERR_NO_ENTRY));
+    expect_read("IRQ_STATUS one", IRQ_STATUS, err_bit(ERR_NO_ENTRY));
+    expect_read("ERR_FIRST one", ERR_FIRST, first_word(ERR_NO_ENTRY, SRC_OUT_TRACKER));
+    expect_read("ERR_ADDR_LO one", ERR_ADDR_LO, addr_a[31:0]);
+    expect_read("ERR_ADDR_HI one", ERR_ADDR_HI, 32'(addr_a[41:32]));
+    expect_read("ERR_COUNT one", ERR_COUNT, 32'd1);
+    expect_read("CRC_COUNT one", CRC_COUNT, 32'd0);
+    check("irq one", 64'(irq), 64'(1));
+
+    // later events are counted and sticky, the first error stays
+    pulse_events(make_event(ERR_UNMAPPED, SRC_FABRIC_PORT, addr_b), none, none, none, none,
+                 make_event(ERR_CRC, SRC_LINK0, '0));
+    expect_read("ERR_STATUS three", ERR_STATUS, err_bit(ERR_NO_ENTRY) | err_bit(ERR_UNMAPPED
+                ) | err_bit(ERR_CRC));
+    expect_read("ERR_FIRST kept", ERR_FIRST, first_word(ERR_NO_ENTRY, SRC_OUT_TRACKER));
+    expect_read("ERR_ADDR_LO kept", ERR_ADDR_LO, addr_a[31:0]);
+    expect_read("ERR_COUNT three", ERR_COUNT, 32'd3);
+    expect_read("CRC_COUNT three", CRC_COUNT, 32'd1);
+
+    // clearing one bit keeps the first error
+    apb_write(ERR_STATUS, err_bit(ERR_NO_ENTRY));
+    expect_read("ERR_STATUS after W1C", ERR_STATUS, err_bit(ERR_UNMAPPED) | err_bit(ERR_CRC));
+    expect_read("ERR_FIRST after W1C", ERR_FIRST, first_word(ERR_NO_ENTRY, SRC_OUT_TRACKER));
+    apb_write(ERR_STATUS, 32'h0);
+    expect_read("ERR_STATUS after zero write", ERR_STATUS, err_bit(ERR_UNMAPPED) | err_bit(ERR_CRC
+                ));
+    check("irq after W1C", 64'(irq), 64'(1));
+
+    // clearing every bit re-arms the log
+    apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+    expect_read("ERR_STATUS cleared", ERR_STATUS, 32'h0);
+    expect_read("ERR_FIRST re-armed", ERR_FIRST, 32'h0);
+    expect_read("ERR_COUNT kept", ERR_COUNT, 32'd3);
+    check("irq cleared", 64'(irq), 64'(0));
+
+    // same cycle: the lowest source wins
+    pulse_events(none, none, make_event(ERR_NOT_HOME, SRC_IN_TRACKER, addr_b), none, make_event(
+                 ERR_NO_ENTRY, SRC_FILTER, addr_a), make_event(ERR_CRC, SRC_LINK0, addr_a));
+    expect_read("ERR_FIRST same cycle", ERR_FIRST, first_word(ERR_NOT_HOME, SRC_IN_TRACKER));
+    expect_read("ERR_ADDR_LO same cycle", ERR_ADDR_LO, addr_b[31:0]);
+    expect_read("ERR_ADDR_HI same cycle", ERR_ADDR_HI, 32'(addr_b[41:32]));
+    expect_read("ERR_COUNT six", ERR_COUNT, 32'd6);
+    expect_read("CRC_COUNT two", CRC_COUNT, 32'd2);
+
+    // two CRC errors in one cycle count twice
+    pulse_events(none, none, none, make_event(ERR_CRC, SRC_EXPORT, '0), none, make_event(
+                 ERR_CRC, SRC_LINK0, '0));
+    expect_read("CRC_COUNT four", CRC_COUNT, 32'd4);
+    expect_read("ERR_COUNT eight", ERR_COUNT, 32'd8);
+
+    // an event without valid is ignored whatever its code
+    pulse_events(none, none, none, none, none,
+                 '{valid: 1'b0, code: ERR_CRC, source: SRC_LINK0, addr: addr_a});
+    expect_read("CRC_COUNT after invalid event", CRC_COUNT, 32'd4);
+    expect_read("ERR_COUNT after invalid event", ERR_COUNT, 32'd8);
+
+    // interrupt enables
+    apb_write(IRQ_ENABLE, 32'h0);
+    check("irq masked", 64'(irq), 64'(0));
+    apb_write(IRQ_ENABLE, err_bit(ERR_CRC));
+    check("irq on CRC", 64'(irq), 64'(1));
+    apb_write(IRQ_ENABLE, err_bit(ERR_REMOTE_ERROR));
+    check("irq on remote error", 64'(irq), 64'(0));
+    pulse_events(none, make_event(ERR_REMOTE_ERROR, SRC_OUT_TRACKER, addr_a), none, none, none,
+                 none);
+    check("irq after remote error", 64'(irq), 64'(1));
+    expect_read("IRQ_STATUS all", IRQ_STATUS, err_bit(ERR_NOT_HOME) | err_bit(ERR_NO_ENTRY
+                ) | err_bit(ERR_CRC) | err_bit(ERR_REMOTE_ERROR));
+  endtask
+
+  task automatic expect_isolated(logic isolated, string what);
+    logic [31:0] data;
+    // the first cycle after reset has passed, the second has started
+    @(negedge clk);
+    check({what, ": irq"}, 64'(irq), 64'(isolated));
+    check({what, ": cfg.isolated"}, 64'(cfg.isolated), 64'(isolated));
+    apb_read(STATUS, data);
+    check({what, ": STATUS.isolated"}, 64'(data[1]), 64'(isolated));
+    expect_read({what, ": ERR_STATUS"}, ERR_STATUS, isolated ? err_bit(ERR_ISOLATED) : 32'h0);
+    expect_read({what, ": ERR_FIRST"}, ERR_FIRST, isolated ? first_word(ERR_ISOLATED, SRC_POWER
+                ) : 32'h0);
+    expect_read({what, ": ERR_COUNT"}, ERR_COUNT, isolated ? 32'd1 : 32'd0);
+  endtask
+
+  task automatic test_isolation();
+    expect_isolated(1'b0, "platform reset");
+
+    apply_reset(1'b0);
+    check("irq in the first cycle", 64'(irq), 64'(0));
+    expect_isolated(1'b1, "bridge reset");
+
+    // clearing the log leaves the bridge isolated
+    apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+    expect_read("ERR_STATUS cleared", ERR_STATUS, 32'h0);
+    expect_read("STATUS still isolated", STATUS, 32'h0000_0002);
+    check("cfg.isolated still set", 64'(cfg.isolated), 64'(1));
+
+    // configuration is reset with the bridge
+    apb_write(ROTATE_QUANTUM, 32'd7);
+    apply_reset(1'b0);
+    expect_isolated(1'b1, "second bridge reset");
+    expect_read("ROTATE_QUANTUM after bridge reset", ROTATE_QUANTUM, 32'd64);
+
+    apply_reset(1'b1);
+    expect_isolated(1'b0, "platform reset after isolation");
+  endtask
+
+  task automatic test_first_cycle();
+    logic [31:0] data;
+    logic error;
+    int waits;
+
+    // an access held through reset completes only after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    rst_platform = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = ROTATE_QUANTUM;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (5) begin
+      @(negedge clk);
+      check("PREADY in reset with an access pending", 64'(pready), 64'(0));
+    end
+    rst_n = 1'b1;
+    waits = 0;
+    @(negedge clk);
+    while (!pready) begin
+      waits++;
+      @(negedge clk);
+    end
+    check("wait states after reset", 64'(waits <= MAX_WAIT_STATES), 64'(1));
+    check("read held through reset", 64'(prdata), 64'(64));
+    check("PSLVERR held through reset", 64'(pslverr), 64'(0));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // reset arriving in the cycle that would answer an access
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = ID;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    check("PREADY before reset", 64'(pready), 64'(1));
+    rst_n = 1'b0;
+    #1;
+    check("PREADY as reset asserts", 64'(pready), 64'(0));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b1;
+
+    // setup phase in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    apb_write(REPLAY_LIMIT, 32'h21);
+    expect_read("REPLAY_LIMIT written after reset", REPLAY_LIMIT, 32'h21);
+
+    // unmapped access in the first cycle after reset
+    apply_reset(1'b1);
+    apb_access(1'b0, 12'h200, '0, data, error);
+    check("PSLVERR in the first cycle after reset", 64'(error), 64'(1));
+    expect_read("REPLAY_LIMIT reset", REPLAY_LIMIT, 32'd8);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    string name;
+
+    err_link[0] = '0;
+    if (!$value$plusargs("test=%s", name)) begin
+      name = "reset_values";
+    end
+    void'($urandom(32'd2707));
+
+    apply_reset(1'b1);
+
+    case (name)
+      "reset_values": test_reset_values();
+      "rw_fields": test_rw_fields();
+      "unmapped": test_unmapped();
+      "err_log": test_err_log();
+      "isolation": test_isolation();
+      "first_cycle": test_first_cycle();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+
+    repeat (4) @(negedge clk);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

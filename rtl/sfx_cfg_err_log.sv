@@ -1,0 +1,116 @@
+// First-error log, sticky error bits and error counters of the register block.
+module sfx_cfg_err_log
+  import sfx_pkg::*;
+#(
+    parameter  int SOURCES  = 7,
+    localparam int ERR_BITS = 2 ** $bits(err_code_e),
+    localparam int COUNT_W  = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input err_event_t events[SOURCES],  // a lower index wins within one cycle
+    input logic [ERR_BITS-1:0] clear,  // ones written to ERR_STATUS
+
+    output logic       [ERR_BITS-1:0] status,
+    output err_event_t                first,
+    output logic       [ COUNT_W-1:0] total_count,
+    output logic       [ COUNT_W-1:0] crc_count
+);
+
+  localparam int SOURCE_W = $clog2(SOURCES + 1);
+
+  logic       [ SOURCES-1:0] counted;  // valid event with a defined code
+  logic       [ SOURCES-1:0] crc_event;
+  logic       [ERR_BITS-1:0] event_bits;
+  logic       [ERR_BITS-1:0] status_kept;
+  logic                      rearm;
+  logic                      any_event;
+  err_event_t                winner;
+  logic       [SOURCE_W-1:0] total_events;
+  logic       [SOURCE_W-1:0] crc_events;
+  logic       [   COUNT_W:0] total_sum;
+  logic       [   COUNT_W:0] crc_sum;
+
+  function automatic logic defined_code(err_code_e code);
+    return code >= ERR_UNMAPPED && code <= ERR_REMOTE_ERROR;
+  endfunction
+
+  // EVENTS OF THIS CYCLE
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      counted[s]   = events[s].valid && defined_code(events[s].code);
+      crc_event[s] = counted[s] && events[s].code == ERR_CRC;
+    end
+  end
+
+  always_comb begin
+    event_bits = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (counted[s]) begin
+        event_bits[events[s].code] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    winner = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (counted[s]) begin
+        winner = events[s];
+      end
+    end
+  end
+
+  assign any_event = |counted;
+
+  // STICKY BITS
+  assign status_kept = status & ~clear;
+
+  // The log takes a new first error once a write has cleared every sticky bit.
+  assign rearm = first.valid && |clear && status_kept == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status <= '0;
+    end else begin
+      status <= status_kept | event_bits;
+    end
+  end
+
+  // FIRST ERROR
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first <= '0;
+    end else if ((!first.valid || rearm) && any_event) begin
+      first <= winner;
+    end else if (rearm) begin
+      first <= '0;
+    end
+  end
+
+  // COUNTERS
+  always_comb begin
+    total_events = '0;
+    crc_events   = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      total_events = total_events + SOURCE_W'(counted[s]);
+      crc_events   = crc_events + SOURCE_W'(crc_event[s]);
+    end
+  end
+
+  assign total_sum = {1'b0, total_count} + (COUNT_W + 1)'(total_events);
+  assign crc_sum   = {1'b0, crc_count} + (COUNT_W + 1)'(crc_events);
+
+  // Both counters saturate instead of wrapping.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      total_count <= '0;
+      crc_count   <= '0;
+    end else begin
+      total_count <= total_sum[COUNT_W] ? '1 : total_sum[COUNT_W-1:0];
+      crc_count   <= crc_sum[COUNT_W] ? '1 : crc_sum[COUNT_W-1:0];
+    end
+  end
+
+endmodule
