@@ -407,7 +407,8 @@ module sfx_bridge
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link
     sfx_link #(
-        .LINK(l)
+        .LINK   (l),
+        .SOCKETS(SOCKETS)
     ) u_link (
         .clk              (clk),
         .rst_n            (rst_n),

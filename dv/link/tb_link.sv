@@ -1,0 +1,1639 @@
+// Two links back to back through a PHY model with latency, bit errors and drops.
+module tb_link;
+  import sfx_pkg::*;
+
+  localparam int SOCKETS = 2;
+  localparam int SIDES = 2;
+  localparam int HDR_VCS = 3;
+  localparam int LATENCY_MAX = PHY_LATENCY_MAX;
+
+  // flit classes for error injection
+  localparam int CLASS_IDLE = 0;
+  localparam int CLASS_CONTROL = 1;  // control flit with headers
+  localparam int CLASS_DATA = 2;
+  localparam int CLASS_LINK = 3;
+  localparam int CLASS_CREDIT = 4;  // control flit without headers
+  localparam int CLASSES = 5;
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int seed = 1;
+  int latency = 12;
+  int messages = 400;  // per side and VC
+  int rate_hdr = 30;  // percent of cycles a header source offers a message
+  int rate_dat = 30;
+  int backpressure = 20;  // percent of cycles rx_req/rx_snp are not ready
+  int credit_delay = 40;  // REQ and SNP entries are held 1 to this many cycles
+  int err_mask = 0;  // classes that get bit errors
+  int err_rate = 0;  // one flit in err_rate of those classes, 0 for none
+  int drop_rate = 0;  // one flit in drop_rate dropped, 0 for none
+  int bi_percent = 30;
+  int replay_limit_cfg = 8;
+  int bi_timeout_cfg = 16;
+  int filter_delay = 100;
+  int link_up_delay = 20;
+  int max_cycles = 200000;
+  logic debug = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // CLOCK, RESET AND DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n;
+  longint cycle = 0;
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic       [SIDES-1:0] filter_ready;
+  logic       [SIDES-1:0] isolated;
+  logic       [SIDES-1:0] link_up;
+  logic       [SIDES-1:0] tx_req_valid;
+  link_msg_t              tx_req            [SIDES];
+  logic       [SIDES-1:0] tx_req_ready;
+  logic       [SIDES-1:0] tx_snp_valid;
+  link_msg_t              tx_snp            [SIDES];
+  logic       [SIDES-1:0] tx_snp_ready;
+  logic       [SIDES-1:0] tx_rsp_valid;
+  link_msg_t              tx_rsp            [SIDES];
+  logic       [SIDES-1:0] tx_rsp_ready;
+  logic       [SIDES-1:0] tx_dat_valid;
+  link_dat_t              tx_dat            [SIDES];
+  logic       [SIDES-1:0] tx_dat_ready;
+  logic       [SIDES-1:0] rx_req_valid;
+  link_msg_t              rx_req            [SIDES];
+  logic       [SIDES-1:0] rx_req_ready;
+  logic       [SIDES-1:0] rx_snp_valid;
+  link_msg_t              rx_snp            [SIDES];
+  logic       [SIDES-1:0] rx_snp_ready;
+  logic       [SIDES-1:0] rx_rsp_valid;
+  link_msg_t              rx_rsp            [SIDES];
+  logic       [SIDES-1:0] rx_dat_valid;
+  link_dat_t              rx_dat            [SIDES];
+  logic       [SIDES-1:0] req_credit_return;
+  logic       [SIDES-1:0] snp_credit_return;
+  logic       [SIDES-1:0] phy_tx_valid;
+  flit_t                  phy_tx_flit       [SIDES];
+  logic       [SIDES-1:0] phy_rx_valid;
+  flit_t                  phy_rx_flit       [SIDES];
+  pm_state_e              phy_pm_req        [SIDES];
+  logic       [SIDES-1:0] fatal;
+  logic       [SIDES-1:0] busy;
+  err_event_t             err               [SIDES];
+
+  for (genvar s = 0; s < SIDES; s++) begin : g_side
+    sfx_cfg_if cfg (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    assign cfg.socket_id = socket_t'(s);
+    assign cfg.isolated = isolated[s];
+    assign cfg.replay_limit = 8'(replay_limit_cfg);
+    assign cfg.bi_pack_timeout = 8'(bi_timeout_cfg);
+
+    sfx_link #(
+        .LINK   (0),
+        .SOCKETS(SOCKETS)
+    ) u_link (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg              (cfg.user),
+        .filter_ready     (filter_ready[s]),
+        .tx_req_valid     (tx_req_valid[s]),
+        .tx_req           (tx_req[s]),
+        .tx_req_ready     (tx_req_ready[s]),
+        .tx_snp_valid     (tx_snp_valid[s]),
+        .tx_snp           (tx_snp[s]),
+        .tx_snp_ready     (tx_snp_ready[s]),
+        .tx_rsp_valid     (tx_rsp_valid[s]),
+        .tx_rsp           (tx_rsp[s]),
+        .tx_rsp_ready     (tx_rsp_ready[s]),
+        .tx_dat_valid     (tx_dat_valid[s]),
+        .tx_dat           (tx_dat[s]),
+        .tx_dat_ready     (tx_dat_ready[s]),
+        .rx_req_valid     (rx_req_valid[s]),
+        .rx_req           (rx_req[s]),
+        .rx_req_ready     (rx_req_ready[s]),
+        .rx_snp_valid     (rx_snp_valid[s]),
+        .rx_snp           (rx_snp[s]),
+        .rx_snp_ready     (rx_snp_ready[s]),
+        .rx_rsp_valid     (rx_rsp_valid[s]),
+        .rx_rsp           (rx_rsp[s]),
+        .rx_dat_valid     (rx_dat_valid[s]),
+        .rx_dat           (rx_dat[s]),
+        .req_credit_return(req_credit_return[s]),
+        .snp_credit_return(snp_credit_return[s]),
+        .phy_tx_valid     (phy_tx_valid[s]),
+        .phy_tx_flit      (phy_tx_flit[s]),
+        .phy_rx_valid     (phy_rx_valid[s]),
+        .phy_rx_flit      (phy_rx_flit[s]),
+        .phy_link_up      (link_up[s]),
+        .phy_pm_req       (phy_pm_req[s]),
+        .phy_pm_ack       (1'b0),
+        .phy_wake         (1'b0),
+        .fatal            (fatal[s]),
+        .busy             (busy[s]),
+        .err              (err[s])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // FAILURES
+  // ---------------------------------------------------------------------------
+  int failures = 0;
+
+  function automatic void fail(string text);
+    failures++;
+    $display("%0t ERROR: %s", $time, text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE CRC, BIT-SERIAL
+  // ---------------------------------------------------------------------------
+  function automatic logic [15:0] crc_serial(logic [CRC_MSG_W-1:0] msg, int bits);
+    logic [15:0] crc;
+    logic feedback;
+    crc = 16'hFFFF;
+    for (int i = bits - 1; i >= 0; i--) begin
+      feedback = crc[15] ^ msg[i];
+      crc = {crc[14:0], 1'b0};
+      if (feedback) crc = crc ^ 16'h1021;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] flit_crc(flit_t flit);
+    return crc_serial({flit.trailer[31:0], flit.payload}, CRC_MSG_W);
+  endfunction
+
+  function automatic int flit_class(flit_t flit);
+    flit_hdr_t hdr;
+    case (flit.trailer.kind)
+      FLIT_IDLE: return CLASS_IDLE;
+      FLIT_DATA: return CLASS_DATA;
+      FLIT_LINK: return CLASS_LINK;
+      default: begin
+        for (int i = 0; i < HDRS_PER_FLIT; i++) begin
+          hdr = flit_hdr_t'(flit.payload[i*HDR_W+:HDR_W]);
+          if (hdr.valid) return CLASS_CONTROL;
+        end
+        return CLASS_CREDIT;
+      end
+    endcase
+  endfunction
+
+  // CRC unit under direct test
+  logic [CRC_MSG_W-1:0] crc_message;
+  logic [CRC_W-1:0] crc_result;
+
+  // ---------------------------------------------------------------------------
+  // SOURCES
+  // ---------------------------------------------------------------------------
+  link_msg_t hdr_pending[SIDES][HDR_VCS][$];
+  link_dat_t dat_pending[SIDES][$];
+  int generated[SIDES][VCS];  // messages or data flits put into the pending queues
+  int sent[SIDES][VCS];  // accepted by the transmitter
+  longint accept_cycle[SIDES][HDR_VCS][line_addr_t];
+  int serial = 0;
+
+  link_msg_t expect_hdr[SIDES][HDR_VCS][$];  // by sending side
+  link_dat_t expect_dat[SIDES][$];
+  int received[SIDES][VCS];  // by receiving side
+
+  function automatic link_msg_t random_msg(int vc, logic back_invalidation);
+    link_msg_t msg;
+    msg = '0;
+    msg.socket = socket_t'($urandom_range(0, 3));
+    msg.vc = vc_e'(vc);
+    msg.op = 4'($urandom_range(0, 7));
+    msg.addr = {10'($urandom), 32'(serial)};
+    msg.src_tag = tag_t'($urandom);
+    msg.dst_tag = tag_t'($urandom);
+    msg.state = 2'($urandom);
+    msg.poison = 1'($urandom);
+    if (vc == VC_SNP) begin
+      msg.src_tag.space = back_invalidation ? TAG_EVICT : TAG_SNP;
+    end
+    serial++;
+    return msg;
+  endfunction
+
+  task automatic queue_hdr(int side, int vc, link_msg_t msg);
+    hdr_pending[side][vc].push_back(msg);
+    generated[side][vc]++;
+  endtask
+
+  task automatic queue_line(int side);
+    link_dat_t dat;
+    dat = '0;
+    dat.socket = socket_t'($urandom_range(0, 3));
+    dat.tag = tag_t'($urandom);
+    dat.meta = 2'($urandom);
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      dat.beat = 1'(b);
+      for (int w = 0; w < BEAT_W / 32; w++) dat.data[w*32+:32] = $urandom;
+      dat_pending[side].push_back(dat);
+      generated[side][VC_DAT]++;
+    end
+  endtask
+
+  // random traffic generation
+  int to_generate[SIDES][VCS];
+  logic traffic_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (traffic_on) begin
+      for (int s = 0; s < SIDES; s++) begin
+        for (int v = 0; v < HDR_VCS; v++) begin
+          if (to_generate[s][v] > 0 && hdr_pending[s][v].size() < 2 && $urandom_range(
+                  0, 99
+              ) < rate_hdr) begin
+            queue_hdr(s, v, random_msg(v, v == VC_SNP && $urandom_range(0, 99) < bi_percent));
+            to_generate[s][v]--;
+          end
+        end
+        if (to_generate[s][VC_DAT] > 0 && dat_pending[s].size() < 4 && $urandom_range(
+                0, 99
+            ) < rate_dat) begin
+          queue_line(s);
+          to_generate[s][VC_DAT] -= 2;
+        end
+      end
+    end
+  end
+
+  // Drivers: a message is offered from the head of its pending queue and held
+  // until accepted. A driver offers with probability rate per cycle.
+  logic [SIDES-1:0] offer_req, offer_snp, offer_rsp, offer_dat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_req_valid <= '0;
+      tx_snp_valid <= '0;
+      tx_rsp_valid <= '0;
+      tx_dat_valid <= '0;
+    end else begin
+      for (int s = 0; s < SIDES; s++) begin
+        // handshakes of the cycle that ends now
+        if (tx_req_valid[s] && tx_req_ready[s]) accept_hdr(s, VC_REQ);
+        if (tx_snp_valid[s] && tx_snp_ready[s]) accept_hdr(s, VC_SNP);
+        if (tx_rsp_valid[s] && tx_rsp_ready[s]) accept_hdr(s, VC_RSP);
+        if (tx_dat_valid[s] && tx_dat_ready[s]) begin
+          expect_dat[s].push_back(dat_pending[s].pop_front());
+          sent[s][VC_DAT]++;
+        end
+        // offers for the next cycle; an offer already made is kept
+        tx_req_valid[s] <= next_offer(
+            tx_req_valid[s] && !tx_req_ready[s], hdr_pending[s][VC_REQ].size(), rate_hdr
+        );
+        tx_snp_valid[s] <= next_offer(
+            tx_snp_valid[s] && !tx_snp_ready[s], hdr_pending[s][VC_SNP].size(), rate_hdr
+        );
+        tx_rsp_valid[s] <= next_offer(
+            tx_rsp_valid[s] && !tx_rsp_ready[s], hdr_pending[s][VC_RSP].size(), rate_hdr
+        );
+        tx_dat_valid[s] <= next_offer(
+            tx_dat_valid[s] && !tx_dat_ready[s], dat_pending[s].size(), rate_dat
+        );
+        // data follows the queue heads after this edge's pops
+        tx_req[s] <= hdr_pending[s][VC_REQ].size() != 0 ? hdr_pending[s][VC_REQ][0] : '0;
+        tx_snp[s] <= hdr_pending[s][VC_SNP].size() != 0 ? hdr_pending[s][VC_SNP][0] : '0;
+        tx_rsp[s] <= hdr_pending[s][VC_RSP].size() != 0 ? hdr_pending[s][VC_RSP][0] : '0;
+        tx_dat[s] <= dat_pending[s].size() != 0 ? dat_pending[s][0] : '0;
+      end
+    end
+  end
+
+  function automatic logic next_offer(logic held, int pending, int rate);
+    if (held) return 1'b1;
+    // the head was popped at this edge if it was accepted
+    return pending > 0 && $urandom_range(0, 99) < rate;
+  endfunction
+
+  function automatic void accept_hdr(int side, int vc);
+    link_msg_t msg;
+    msg = hdr_pending[side][vc].pop_front();
+    expect_hdr[side][vc].push_back(msg);
+    accept_cycle[side][vc][msg.addr] = cycle;
+    sent[side][vc]++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CONSUMERS AND SCOREBOARD
+  // ---------------------------------------------------------------------------
+  longint req_release[SIDES][$];
+  longint snp_release[SIDES][$];
+  int req_pulses[SIDES];
+  int snp_pulses[SIDES];
+  longint last_delivery = 0;
+  logic [SIDES-1:0] req_stall = '0;  // the receiver takes no REQ
+
+  function automatic link_msg_t strip(link_msg_t msg);
+    msg.socket = '0;
+    return msg;
+  endfunction
+
+  function automatic link_dat_t strip_dat(link_dat_t dat);
+    dat.socket = '0;
+    return dat;
+  endfunction
+
+  int latency_min[VCS] = '{1000000, 1000000, 1000000, 1000000};
+
+  function automatic int min_int(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic void check_hdr(int side, int vc, link_msg_t got);
+    int peer;
+    link_msg_t want;
+    peer = 1 - side;
+    if (expect_hdr[peer][vc].size() == 0) begin
+      fail($sformatf("side %0d VC %0d: message %h delivered but none outstanding", side, vc, got));
+      return;
+    end
+    want = expect_hdr[peer][vc].pop_front();
+    if (accept_cycle[peer][vc].exists(want.addr)) begin
+      latency_min[vc] = min_int(latency_min[vc], int'(cycle - accept_cycle[peer][vc][want.addr]));
+    end
+    if (debug) $display("%0d deliver side %0d vc %0d addr %h", cycle, side, vc, got.addr);
+    if (strip(got) != strip(want)) begin
+      fail($sformatf("side %0d VC %0d: got %h, expected %h", side, vc, strip(got), strip(want)));
+    end
+    received[side][vc]++;
+    last_delivery = cycle;
+  endfunction
+
+  // one entry freed per cycle and class at most
+  function automatic int pick_release(int side, logic snoop);
+    if (snoop) begin
+      foreach (snp_release[side][i]) begin
+        if (snp_release[side][i] <= cycle) begin
+          snp_release[side].delete(i);
+          return 1;
+        end
+      end
+    end else begin
+      foreach (req_release[side][i]) begin
+        if (req_release[side][i] <= cycle) begin
+          req_release[side].delete(i);
+          return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_req_ready <= '0;
+      rx_snp_ready <= '0;
+      req_credit_return <= '0;
+      snp_credit_return <= '0;
+    end else begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (rx_req_valid[s] && rx_req_ready[s]) begin
+          check_hdr(s, VC_REQ, rx_req[s]);
+          req_release[s].push_back(cycle + longint'($urandom_range(1, credit_delay)));
+        end
+        if (rx_snp_valid[s] && rx_snp_ready[s]) begin
+          check_hdr(s, VC_SNP, rx_snp[s]);
+          snp_release[s].push_back(cycle + longint'($urandom_range(1, credit_delay)));
+        end
+        if (rx_rsp_valid[s]) check_hdr(s, VC_RSP, rx_rsp[s]);
+        if (rx_dat_valid[s]) begin
+          if (expect_dat[1-s].size() == 0) begin
+            fail($sformatf("side %0d: data flit delivered but none outstanding", s));
+          end else if (strip_dat(rx_dat[s]) != strip_dat(expect_dat[1-s][0])) begin
+            fail($sformatf(
+                 "side %0d: data tag %h beat %0d, expected tag %h beat %0d",
+                 s,
+                 rx_dat[s].tag,
+                 rx_dat[s].beat,
+                 expect_dat[1-s][0].tag,
+                 expect_dat[1-s][0].beat
+                 ));
+            void'(expect_dat[1-s].pop_front());
+          end else begin
+            void'(expect_dat[1-s].pop_front());
+          end
+          received[s][VC_DAT]++;
+          last_delivery = cycle;
+        end
+        rx_req_ready[s] <= $urandom_range(0, 99) >= backpressure && !req_stall[s];
+        rx_snp_ready[s] <= $urandom_range(0, 99) >= backpressure;
+        req_credit_return[s] <= 1'(pick_release(s, 1'b0));
+        snp_credit_return[s] <= 1'(pick_release(s, 1'b1));
+        req_pulses[s] += int'(req_credit_return[s]);
+        snp_pulses[s] += int'(snp_credit_return[s]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PHY MODEL
+  // ---------------------------------------------------------------------------
+  logic [LATENCY_MAX-1:0] pipe_valid[SIDES];
+  flit_t pipe_flit[SIDES][LATENCY_MAX];
+  logic inject_on = 1'b0;
+  int corrupt_all_from[SIDES] = '{-1, -1};  // corrupt every flit of a side from this cycle
+  int injected[SIDES][CLASSES];
+  int dropped[SIDES];
+
+  always @(posedge clk) begin
+    flit_t flit;
+    logic valid;
+    int bit_index;
+    for (int s = 0; s < SIDES; s++) begin
+      flit  = phy_tx_flit[s];
+      valid = phy_tx_valid[s];
+      if (valid && inject_on && err_rate > 0 && err_mask[flit_class(
+              flit
+          )] && $urandom_range(
+              1, err_rate
+          ) == 1) begin
+        bit_index = $urandom_range(0, FLIT_W - 1);
+        flit[bit_index] = ~flit[bit_index];
+        injected[s][flit_class(phy_tx_flit[s])]++;
+      end else if (valid && corrupt_all_from[s] >= 0 && cycle >= corrupt_all_from[s]) begin
+        bit_index = $urandom_range(0, FLIT_W - 1);
+        flit[bit_index] = ~flit[bit_index];
+        injected[s][flit_class(phy_tx_flit[s])]++;
+      end else if (valid && inject_on && drop_rate > 0 && $urandom_range(1, drop_rate) == 1) begin
+        valid = 1'b0;
+        dropped[s]++;
+      end
+      pipe_valid[s]   <= {pipe_valid[s][LATENCY_MAX-2:0], valid && rst_n};
+      pipe_flit[s][0] <= flit;
+      for (int i = 1; i < LATENCY_MAX; i++) pipe_flit[s][i] <= pipe_flit[s][i-1];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SIDES; s++) begin
+      phy_rx_valid[s] = pipe_valid[1-s][latency-1];
+      phy_rx_flit[s]  = pipe_flit[1-s][latency-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WIRE MONITOR, TRANSMIT SIDE
+  // ---------------------------------------------------------------------------
+  // Checks every flit as sent: CRC against the serial reference, the
+  // trailer rules, first sends against replays, data lines back to back.
+  logic [SEQ_W-1:0] next_new_seq[SIDES];
+  flit_t first_copy[SIDES][REPLAY_DEPTH * 2];
+  logic last_was_beat0[SIDES];
+  flit_t last_beat0[SIDES];
+  int new_flits[SIDES][CLASSES];
+  int replayed[SIDES];
+  int lines_checked[SIDES];
+  int flits_by_headers[SIDES][HDRS_PER_FLIT+1];
+  int flits_three_mixed[SIDES];
+  int flits_three_same[SIDES][HDR_VCS];
+  int replay_requests_sent[SIDES];
+  int header_delay[SIDES][VCS][line_addr_t];
+  int header_flit_size[SIDES][line_addr_t];
+  int header_flit_vcs[SIDES][line_addr_t];
+  logic [SIDES-1:0] filter_ready_d1, filter_ready_d2;
+  logic [SIDES-1:0] link_up_d1 = '0;
+  logic [SIDES-1:0] isolated_d1 = '0;
+
+  // slot accounting window
+  logic window_on = 1'b0;
+  int window_slots[SIDES];
+  int window_useful[SIDES];
+  int window_data_bubbles[SIDES];
+  int window_headers[SIDES];
+
+  always @(posedge clk) begin
+    flit_t flit;
+    flit_hdr_t hdr;
+    int count;
+    int vcs;
+    logic is_new;
+    filter_ready_d1 <= filter_ready;
+    link_up_d1 <= link_up;
+    isolated_d1 <= isolated;
+    filter_ready_d2 <= filter_ready_d1;
+    if (!rst_n) begin
+      for (int s = 0; s < SIDES; s++) begin
+        next_new_seq[s]   <= '0;
+        last_was_beat0[s] <= 1'b0;
+      end
+    end else begin
+      for (int s = 0; s < SIDES; s++) begin
+        flit = phy_tx_flit[s];
+        // link_up and isolated are inputs, so the output follows a cycle later
+        if (phy_tx_valid[s] && (fatal[s] || isolated_d1[s] || !link_up_d1[s])) begin
+          fail($sformatf("side %0d: flit sent while fatal, isolated or link down", s));
+        end
+        if (window_on) begin
+          window_slots[s]++;
+        end
+        if (phy_tx_valid[s]) begin
+          if (flit.trailer.crc != flit_crc(flit)) begin
+            fail($sformatf(
+                 "side %0d: flit CRC %h, reference %h", s, flit.trailer.crc, flit_crc(flit)));
+          end
+          is_new = 1'b0;
+          if (flit.trailer.kind == FLIT_DATA || flit.trailer.kind == FLIT_CONTROL) begin
+            if (flit.trailer.seq == next_new_seq[s]) begin
+              is_new = 1'b1;
+              next_new_seq[s] <= next_new_seq[s] + 1'b1;
+              first_copy[s][flit.trailer.seq] = flit;
+              new_flits[s][flit_class(flit)]++;
+              if (flit.trailer.credit_vc == VC_REQ && flit.trailer.credit_count != 0 &&
+                  !filter_ready_d2[s]) begin
+                fail($sformatf("side %0d: REQ credit returned before filter_ready", s));
+              end
+            end else begin
+              replayed[s]++;
+              if ({flit.trailer[31:16], flit.trailer[8:0], flit.payload} !=
+                  {first_copy[s][flit.trailer.seq].trailer[31:16],
+                   first_copy[s][flit.trailer.seq].trailer[8:0],
+                   first_copy[s][flit.trailer.seq].payload}) begin
+                fail($sformatf(
+                     "side %0d: replay of seq %0d differs from the first send", s, flit.trailer.seq
+                     ));
+              end
+            end
+          end else if (flit.trailer.credit_count != 0) begin
+            fail($sformatf("side %0d: credits in an unsequenced flit", s));
+          end
+          if (flit.trailer.kind == FLIT_LINK) replay_requests_sent[s]++;
+
+          // data lines
+          if (last_was_beat0[s]) begin
+            if (!(is_new && flit.trailer.kind == FLIT_DATA && flit.trailer.kind_field[8] == 1'b1 &&
+                  flit.trailer.kind_field[7:0] == last_beat0[s].trailer.kind_field[7:0])) begin
+              fail($sformatf("side %0d: second data flit of a line not back to back", s));
+            end else begin
+              lines_checked[s]++;
+            end
+          end
+          last_was_beat0[s] <= is_new && flit.trailer.kind == FLIT_DATA &&
+              flit.trailer.kind_field[8] == 1'b0;
+          last_beat0[s] <= flit;
+          if (is_new && flit.trailer.kind == FLIT_DATA && window_on) begin
+            window_useful[s]++;
+          end
+
+          // header packing
+          if (is_new && flit.trailer.kind == FLIT_CONTROL) begin
+            count = 0;
+            vcs   = 0;
+            for (int i = 0; i < HDRS_PER_FLIT; i++) begin
+              hdr = flit_hdr_t'(flit.payload[i*HDR_W+:HDR_W]);
+              if (hdr.valid && debug)
+                $display(
+                    "%0d wire side %0d seq %0d slot %0d vc %0d addr %h",
+                    cycle,
+                    s,
+                    flit.trailer.seq,
+                    i,
+                    hdr.vc,
+                    hdr.addr
+                );
+              if (hdr.valid) begin
+                count++;
+                vcs = vcs | (1 << int'(hdr.vc));
+              end
+            end
+            flits_by_headers[s][count]++;
+            if (window_on) window_headers[s] += count;
+            if (count == 3 && vcs == 7) flits_three_mixed[s]++;
+            for (int v = 0; v < HDR_VCS; v++) begin
+              if (count == 3 && vcs == (1 << v)) flits_three_same[s][v]++;
+            end
+            for (int i = 0; i < HDRS_PER_FLIT; i++) begin
+              hdr = flit_hdr_t'(flit.payload[i*HDR_W+:HDR_W]);
+              if (hdr.valid && accept_cycle[s][hdr.vc].exists(hdr.addr)) begin
+                header_delay[s][hdr.vc][hdr.addr] = int'(cycle - accept_cycle[s][hdr.vc][hdr.addr]);
+                header_flit_size[s][hdr.addr] = count;
+                header_flit_vcs[s][hdr.addr] = vcs;
+              end
+            end
+          end
+        end else begin
+          if (last_was_beat0[s]) begin
+            fail($sformatf("side %0d: gap after the first data flit of a line", s));
+          end
+          last_was_beat0[s] <= 1'b0;
+        end
+        if (window_on && phy_tx_valid[s] && !(is_new && flit.trailer.kind == FLIT_DATA)) begin
+          window_data_bubbles[s]++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WIRE MONITOR, RECEIVE SIDE
+  // ---------------------------------------------------------------------------
+  // A reference receiver written from the link rules: a flit counts once,
+  // when its CRC is good and its sequence number is the next expected one.
+  logic [SEQ_W-1:0] ref_expected[SIDES];
+  int credits_returned[SIDES][VCS];  // returned by the sending side
+  int ref_bad[SIDES];  // bad flits that reached the receiver of this side
+  int good_replay_requests[SIDES];  // received by this side
+
+  always @(posedge clk) begin
+    flit_t flit;
+    if (!rst_n) begin
+      for (int s = 0; s < SIDES; s++) ref_expected[s] <= '0;
+    end else begin
+      for (int s = 0; s < SIDES; s++) begin
+        flit = phy_rx_flit[s];
+        if (phy_rx_valid[s] && !fatal[s] && !isolated[s] && link_up[s]) begin
+          if (flit.trailer.crc != flit_crc(flit)) begin
+            ref_bad[s]++;
+          end else if ((flit.trailer.kind == FLIT_DATA || flit.trailer.kind == FLIT_CONTROL) &&
+                       flit.trailer.seq == ref_expected[s]) begin
+            ref_expected[s] <= ref_expected[s] + 1'b1;
+            credits_returned[1-s][flit.trailer.credit_vc] += int'(flit.trailer.credit_count);
+          end else if (flit.trailer.kind == FLIT_LINK) begin
+            good_replay_requests[s]++;
+          end
+        end
+      end
+    end
+  end
+
+  // error events
+  int err_count[SIDES][16];
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (rst_n && err[s].valid) begin
+        err_count[s][err[s].code]++;
+        if (err[s].source != SRC_LINK0)
+          fail($sformatf("side %0d: error source %0d", s, err[s].source));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TEST HELPERS
+  // ---------------------------------------------------------------------------
+  int full_credit[VCS];
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    link_up = '0;
+    filter_ready = '0;
+    wait_cycles(8);
+    rst_n = 1'b1;
+    fork
+      begin
+        wait_cycles(link_up_delay);
+        link_up = '1;
+      end
+      begin
+        wait_cycles(filter_delay);
+        filter_ready = '1;
+      end
+    join_none
+  endtask
+
+  function automatic logic sources_done();
+    for (int s = 0; s < SIDES; s++) begin
+      for (int v = 0; v < VCS; v++) begin
+        if (to_generate[s][v] > 0) return 1'b0;
+        if (v < HDR_VCS && hdr_pending[s][v].size() != 0) return 1'b0;
+      end
+      if (dat_pending[s].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic traffic_done();
+    for (int s = 0; s < SIDES; s++) begin
+      for (int v = 0; v < VCS; v++) begin
+        if (to_generate[s][v] > 0) return 1'b0;
+        if (v < HDR_VCS && (hdr_pending[s][v].size() != 0 || expect_hdr[s][v].size() != 0))
+          return 1'b0;
+      end
+      if (dat_pending[s].size() != 0 || expect_dat[s].size() != 0) return 1'b0;
+      if (req_release[s].size() != 0 || snp_release[s].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Waits until every message is delivered and both links are idle.
+  task automatic drain(int limit);
+    longint start;
+    longint done_at;
+    int quiet;
+    start   = cycle;
+    done_at = -1;
+    quiet   = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      if (sources_done()) begin
+        if (done_at < 0) done_at = cycle;
+        if (cycle - done_at > 300) inject_on = 1'b0;
+      end
+      quiet = (traffic_done() && busy == '0) ? quiet + 1 : 0;
+      if (fatal != '0) begin
+        show_state();
+        $fatal(1, "fatal link error during traffic, ERR_REPLAY_LIMIT %0d %0d",
+               err_count[0][ERR_REPLAY_LIMIT], err_count[1][ERR_REPLAY_LIMIT]);
+      end
+      if (cycle - start > limit) begin
+        $display("drain: busy %b, traffic done %0d", busy, traffic_done());
+        $fatal(1, "watchdog: link did not drain within %0d cycles", limit);
+      end
+    end
+  endtask
+
+  // End-of-test checks: messages, credits per VC, error counts.
+  task automatic final_checks();
+    int expect_returned;
+    for (int s = 0; s < SIDES; s++) begin
+      for (int v = 0; v < VCS; v++) begin
+        if (sent[s][v] != generated[s][v]) begin
+          fail($sformatf(
+               "side %0d VC %0d: %0d generated, %0d sent", s, v, generated[s][v], sent[s][v]));
+        end
+        if (received[1-s][v] != sent[s][v]) begin
+          fail($sformatf(
+               "side %0d VC %0d: %0d sent, %0d received", s, v, sent[s][v], received[1-s][v]));
+        end
+        // side s returns its initial slots plus one per message it freed
+        expect_returned = full_credit[v] + received[s][v];
+        if (credits_returned[s][v] != expect_returned) begin
+          fail($sformatf(
+               "side %0d VC %0d: %0d credits returned, expected %0d",
+               s,
+               v,
+               credits_returned[s][v],
+               expect_returned
+               ));
+        end
+      end
+      if (req_pulses[s] != received[s][VC_REQ] || snp_pulses[s] != received[s][VC_SNP]) begin
+        fail($sformatf("side %0d: credit pulses do not match deliveries", s));
+      end
+      if (g_side_credit(
+              s, VC_REQ
+          ) != full_credit[VC_REQ] || g_side_credit(
+              s, VC_SNP
+          ) != full_credit[VC_SNP] || g_side_credit(
+              s, VC_RSP
+          ) != full_credit[VC_RSP] || g_side_credit(
+              s, VC_DAT
+          ) != full_credit[VC_DAT]) begin
+        fail($sformatf("side %0d: transmit credit counters not full at the end", s));
+      end
+      if (err_count[s][ERR_CRC] != ref_bad[s]) begin
+        fail($sformatf(
+             "side %0d: %0d CRC events, %0d bad flits arrived", s, err_count[s][ERR_CRC], ref_bad[s]
+             ));
+      end
+      if (fatal[s]) fail($sformatf("side %0d: fatal link error", s));
+    end
+    $display("sent A: %0d %0d %0d %0d  B: %0d %0d %0d %0d", sent[0][0], sent[0][1], sent[0][2],
+             sent[0][3], sent[1][0], sent[1][1], sent[1][2], sent[1][3]);
+    for (int v = 0; v < HDR_VCS; v++) begin
+      if (latency_min[v] < 1000000) begin
+        $display("VC %0d: shortest transmit handshake to receive handshake %0d cycles", v,
+                 latency_min[v]);
+      end
+    end
+    $display("replayed A %0d B %0d, injected A %p B %p, dropped A %0d B %0d, lines %0d %0d",
+             replayed[0], replayed[1], injected[0], injected[1], dropped[0], dropped[1],
+             lines_checked[0], lines_checked[1]);
+  endtask
+
+  function automatic int g_side_credit(int s, int v);
+    if (s == 0) return int'(g_side[0].u_link.u_tx.credit[v]);
+    return int'(g_side[1].u_link.u_tx.credit[v]);
+  endfunction
+
+  task automatic finish();
+    if (failures == 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $fatal(1, "TEST FAILED %s with %0d errors", test_name, failures);
+    end
+    $finish;
+  endtask
+
+  function automatic void show_state();
+    for (int s = 0; s < SIDES; s++) begin
+      $display("side %0d: busy %b fatal %b to_generate %p sent %p received %p", s, busy[s],
+               fatal[s], to_generate[s], sent[s], received[s]);
+      $display("  pending %0d %0d %0d %0d expect %0d %0d %0d %0d releases %0d %0d",
+               hdr_pending[s][0].size(), hdr_pending[s][1].size(), hdr_pending[s][2].size(),
+               dat_pending[s].size(), expect_hdr[s][0].size(), expect_hdr[s][1].size(),
+               expect_hdr[s][2].size(), expect_dat[s].size(), req_release[s].size(),
+               snp_release[s].size());
+    end
+  endfunction
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      show_state();
+      $fatal(1, "watchdog: %0d cycles", max_cycles);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  task automatic start_random(int per_vc);
+    for (int s = 0; s < SIDES; s++) begin
+      for (int v = 0; v < VCS; v++) to_generate[s][v] = (v == VC_DAT) ? 2 * per_vc : per_vc;
+    end
+    traffic_on = 1'b1;
+  endtask
+
+  task automatic test_random();
+    reset_dut();
+    wait_cycles(50);
+    inject_on = 1'b1;
+    start_random(messages);
+    drain(max_cycles);
+    final_checks();
+  endtask
+
+  task automatic test_data_b2b();
+    test_random();
+    for (int s = 0; s < SIDES; s++) begin
+      if (lines_checked[s] != sent[s][VC_DAT] / 2) begin
+        fail($sformatf(
+             "side %0d: %0d lines checked back to back, %0d sent",
+             s,
+             lines_checked[s],
+             sent[s][VC_DAT] / 2
+             ));
+      end
+    end
+  endtask
+
+  // Clears every record of the testbench for a new run after a reset.
+  function automatic void clear_records();
+    for (int s = 0; s < SIDES; s++) begin
+      for (int v = 0; v < VCS; v++) begin
+        generated[s][v] = 0;
+        sent[s][v] = 0;
+        received[s][v] = 0;
+        credits_returned[s][v] = 0;
+        to_generate[s][v] = 0;
+      end
+      for (int v = 0; v < HDR_VCS; v++) begin
+        hdr_pending[s][v].delete();
+        expect_hdr[s][v].delete();
+      end
+      dat_pending[s].delete();
+      expect_dat[s].delete();
+      req_release[s].delete();
+      snp_release[s].delete();
+      req_pulses[s] = 0;
+      snp_pulses[s] = 0;
+      ref_bad[s] = 0;
+      for (int e = 0; e < 16; e++) err_count[s][e] = 0;
+    end
+  endfunction
+
+  // Reset in mid-traffic, then a message offered in the first cycle after
+  // reset on every VC, then random traffic with the full end checks.
+  task automatic test_reset_traffic();
+    reset_dut();
+    wait_cycles(50);
+    start_random(100000);
+    wait_cycles(1500 + $urandom_range(0, 100));
+    traffic_on = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(2);
+    if (tx_req_ready != '0 || tx_dat_ready != '0) fail("transmit queue ready in reset");
+    if (rx_req_valid != '0 || rx_dat_valid != '0 || phy_tx_valid != '0) begin
+      fail("valid output in reset");
+    end
+    wait_cycles(4);
+    clear_records();
+    link_up = '0;
+    filter_ready = '0;
+    for (int s = 0; s < SIDES; s++) begin
+      for (int v = 0; v < HDR_VCS; v++) queue_hdr(s, v, random_msg(v, 1'b0));
+      queue_line(s);
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int s = 0; s < SIDES; s++) begin
+      tx_req_valid[s] = 1'b1;
+      tx_req[s] = hdr_pending[s][VC_REQ][0];
+      tx_snp_valid[s] = 1'b1;
+      tx_snp[s] = hdr_pending[s][VC_SNP][0];
+      tx_rsp_valid[s] = 1'b1;
+      tx_rsp[s] = hdr_pending[s][VC_RSP][0];
+      tx_dat_valid[s] = 1'b1;
+      tx_dat[s] = dat_pending[s][0];
+    end
+    @(posedge clk);
+    #0;
+    if (tx_req_ready != '1 || tx_snp_ready != '1 || tx_rsp_ready != '1 || tx_dat_ready != '1) begin
+      fail("first cycle after reset: a transmit queue refused");
+    end
+    fork
+      begin
+        wait_cycles(link_up_delay);
+        link_up = '1;
+      end
+      begin
+        wait_cycles(filter_delay);
+        filter_ready = '1;
+      end
+    join_none
+    wait_cycles(20);
+    start_random(messages);
+    drain(max_cycles);
+    final_checks();
+  endtask
+
+  // REQ stalls at side 1 until the sender runs out of REQ credits, while the
+  // other classes keep flowing.
+  task automatic test_class_out_of_credit();
+    int count_start[VCS];
+    int count_end  [VCS];
+    reset_dut();
+    wait_cycles(50);
+    req_stall[1] = 1'b1;
+    start_random(messages);
+    wait_cycles(2000);
+    count_start = received[1];
+    if (g_side_credit(0, VC_REQ) != 0) fail("sender still has REQ credits during the stall");
+    wait_cycles(2000);
+    count_end = received[1];
+    if (count_end[VC_REQ] != count_start[VC_REQ]) fail("REQ delivered during the stall");
+    for (int v = VC_SNP; v < VCS; v++) begin
+      if (count_end[v] - count_start[v] < 100) begin
+        fail($sformatf(
+             "VC %0d stalled behind REQ: %0d delivered in 2000 cycles",
+             v,
+             count_end[v] - count_start[v]
+             ));
+      end
+    end
+    $display("during the REQ stall: SNP %0d RSP %0d DAT %0d delivered",
+             count_end[VC_SNP] - count_start[VC_SNP], count_end[VC_RSP] - count_start[VC_RSP],
+             count_end[VC_DAT] - count_start[VC_DAT]);
+    req_stall[1] = 1'b0;
+    drain(max_cycles);
+    final_checks();
+  endtask
+
+  task automatic test_crc_vectors();
+    logic [CRC_MSG_W-1:0] msg;
+    logic [71:0] check_string;
+    // reference check value of CRC-16 with this polynomial and initial value
+    check_string = "123456789";
+    if (crc_serial(CRC_MSG_W'(check_string), 72) != 16'h29B1) begin
+      fail("serial reference CRC of 123456789 is not 29B1");
+    end
+    for (int n = 0; n < 3000; n++) begin
+      if (n == 0) msg = '0;
+      else if (n == 1) msg = '1;
+      else if (n < 2 + CRC_MSG_W) msg = CRC_MSG_W'(1) << (n - 2);
+      else for (int w = 0; w < CRC_MSG_W / 32; w++) msg[w*32+:32] = $urandom;
+      crc_message = msg;
+      #1;
+      if (crc_result != crc_serial(msg, CRC_MSG_W)) begin
+        fail($sformatf("CRC of %h: %h, reference %h", msg, crc_result, crc_serial(msg, CRC_MSG_W)));
+      end
+    end
+  endtask
+
+  task automatic test_pack_three();
+    rate_hdr = 100;
+    link_up_delay = 300;
+    reset_dut();
+    // queued before link up, so credits and headers meet at once
+    for (int v = 0; v < HDR_VCS; v++) begin
+      for (int i = 0; i < 3; i++) queue_hdr(0, v, random_msg(v, 1'b0));
+    end
+    wait_cycles(800);
+    queue_hdr(0, VC_REQ, random_msg(VC_REQ, 1'b0));
+    queue_hdr(0, VC_SNP, random_msg(VC_SNP, 1'b0));
+    queue_hdr(0, VC_RSP, random_msg(VC_RSP, 1'b0));
+    drain(20000);
+    final_checks();
+    for (int v = 0; v < HDR_VCS; v++) begin
+      if (flits_three_same[0][v] < 1) fail($sformatf("no flit with three VC %0d headers", v));
+    end
+    if (flits_three_mixed[0] < 1) fail("no flit with one header of each VC");
+    $display("flits by header count %p, mixed %0d", flits_by_headers[0], flits_three_mixed[0]);
+  endtask
+
+  task automatic test_bi_hold();
+    link_msg_t lone, group[3], rider, plain, with_rider;
+    bi_timeout_cfg = 40;
+    rate_hdr = 100;
+    reset_dut();
+    wait_cycles(600);
+    // one back-invalidation alone waits for the time-out
+    lone = random_msg(VC_SNP, 1'b1);
+    queue_hdr(0, VC_SNP, lone);
+    wait_cycles(200);
+    // three back-to-back share one flit at once
+    for (int i = 0; i < 3; i++) begin
+      group[i] = random_msg(VC_SNP, 1'b1);
+      queue_hdr(0, VC_SNP, group[i]);
+    end
+    wait_cycles(200);
+    // one rides with a request that comes later
+    rider = random_msg(VC_SNP, 1'b1);
+    queue_hdr(0, VC_SNP, rider);
+    wait_cycles(8);
+    with_rider = random_msg(VC_REQ, 1'b0);
+    queue_hdr(0, VC_REQ, with_rider);
+    wait_cycles(200);
+    // an ordinary snoop is not held
+    plain = random_msg(VC_SNP, 1'b0);
+    queue_hdr(0, VC_SNP, plain);
+    drain(20000);
+    final_checks();
+    check_delay("lone", VC_SNP, lone.addr, bi_timeout_cfg, bi_timeout_cfg + 6, 1);
+    for (int i = 0; i < 3; i++) check_delay("group", VC_SNP, group[i].addr, 0, 8, 3);
+    check_delay("rider", VC_SNP, rider.addr, 8, 16, 2);
+    check_delay("plain", VC_SNP, plain.addr, 0, 6, 1);
+  endtask
+
+  task automatic check_delay(string name, int vc, line_addr_t addr, int low, int high, int size);
+    int delay;
+    if (!header_delay[0][vc].exists(addr)) begin
+      fail($sformatf("%s: header never seen on the wire", name));
+      return;
+    end
+    delay = header_delay[0][vc][addr];
+    $display("%s: %0d cycles from accept to wire, flit of %0d headers", name, delay,
+             header_flit_size[0][addr]);
+    if (delay < low || delay > high)
+      fail($sformatf("%s: delay %0d not in [%0d, %0d]", name, delay, low, high));
+    if (header_flit_size[0][addr] != size)
+      fail($sformatf("%s: flit of %0d headers, expected %0d", name, header_flit_size[0][addr], size
+           ));
+  endtask
+
+  task automatic test_replay(int expect_class);
+    test_random();
+    if (expect_class >= 0 && injected[0][expect_class] + injected[1][expect_class] == 0) begin
+      fail($sformatf("no error was injected on flit class %0d", expect_class));
+    end
+    if (expect_class != CLASS_IDLE && err_rate > 0 && replayed[0] + replayed[1] == 0) begin
+      fail("no flit was replayed");
+    end
+    if (drop_rate > 0 && dropped[0] + dropped[1] == 0) fail("no flit was dropped");
+  endtask
+
+  // Saturating one-way data: every slot of the sender must carry a new data flit.
+  task automatic test_saturation(logic with_bi, int target_percent);
+    int percent;
+    reset_dut();
+    rate_dat = 100;
+    rate_hdr = 100;
+    backpressure = 0;
+    to_generate[0][VC_DAT] = 2 * messages;
+    if (with_bi) to_generate[0][VC_SNP] = 0;
+    traffic_on = 1'b1;
+    fork
+      begin
+        // one back-invalidation per line, as in the evicting steady state
+        if (with_bi) begin
+          while (to_generate[0][VC_DAT] > 0) begin
+            @(posedge clk);
+            if (tx_dat_valid[0] && tx_dat_ready[0] && tx_dat[0].beat) begin
+              queue_hdr(0, VC_SNP, random_msg(VC_SNP, 1'b1));
+            end
+          end
+        end
+      end
+    join_none
+    wait_cycles(1000);
+    window_on = 1'b1;
+    wait_cycles(20000);
+    window_on = 1'b0;
+    percent   = (100 * window_useful[0]) / window_slots[0];
+    $display("side 0: %0d useful of %0d slots (%0d.%0d %%), %0d other flits", window_useful[0],
+             window_slots[0], percent, ((1000 * window_useful[0]) / window_slots[0]) % 10,
+             window_data_bubbles[0]);
+    if (100 * window_useful[0] < target_percent * window_slots[0]) begin
+      fail($sformatf("slot efficiency below %0d %%", target_percent));
+    end
+    // the back-invalidations must keep pace with the lines, not wait behind them
+    if (with_bi) begin
+      $display("side 0: %0d headers for %0d lines in the window", window_headers[0],
+               window_useful[0] / 2);
+      if (100 * window_headers[0] < 95 * (window_useful[0] / 2)) begin
+        fail("back-invalidation headers fell behind the data");
+      end
+    end
+    to_generate[0][VC_DAT] = 0;
+    drain(20000);
+    final_checks();
+  endtask
+
+  task automatic test_replay_limit();
+    replay_limit_cfg = 2;
+    reset_dut();
+    wait_cycles(50);
+    start_random(100000);
+    wait_cycles(1500);
+    corrupt_all_from[0] = int'(cycle);
+    while (!fatal[0] && cycle < corrupt_all_from[0] + 5000) @(posedge clk);
+    if (!fatal[0]) begin
+      fail("no fatal error after the replay limit");
+    end else begin
+      $display("fatal after %0d replay requests", good_replay_requests[0]);
+      if (good_replay_requests[0] != replay_limit_cfg + 1) begin
+        fail($sformatf(
+             "fatal after %0d replay requests, expected %0d",
+             good_replay_requests[0],
+             replay_limit_cfg + 1
+             ));
+      end
+    end
+    wait_cycles(20);
+    if (err_count[0][ERR_REPLAY_LIMIT] != 1) fail("no ERR_REPLAY_LIMIT event");
+    if (fatal[1]) fail("the receiving side went fatal");
+    for (int i = 0; i < 200; i++) begin
+      @(posedge clk);
+      if (phy_tx_valid[0]) fail("flit sent after the fatal error");
+    end
+  endtask
+
+  task automatic test_link_down();
+    reset_dut();
+    wait_cycles(50);
+    start_random(100000);
+    wait_cycles(1000);
+    @(negedge clk);
+    link_up = '0;
+    wait_cycles(5);
+    for (int s = 0; s < SIDES; s++) begin
+      if (!fatal[s]) fail($sformatf("side %0d: no fatal error on link down", s));
+      if (err_count[s][ERR_LINK_DOWN] != 1) fail($sformatf("side %0d: no ERR_LINK_DOWN", s));
+    end
+    link_up = '1;
+    for (int i = 0; i < 200; i++) begin
+      @(posedge clk);
+      if (phy_tx_valid != '0) fail("flit sent after the fatal error");
+    end
+  endtask
+
+  task automatic test_isolated();
+    isolated = '1;
+    reset_dut();
+    start_random(50);
+    for (int i = 0; i < 2000; i++) begin
+      @(posedge clk);
+      if (phy_tx_valid != '0) fail("flit sent while isolated");
+    end
+    if (fatal != '0) fail("fatal while isolated");
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // LINK SWITCH, DUO
+  // ---------------------------------------------------------------------------
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_ot_req (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_xs_snp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_ot_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_it_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) sw_ot_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) sw_it_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_it_req_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_it_snp_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_ot_rsp_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_it_rsp_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) sw_xs_rsp_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) sw_ot_dat_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) sw_it_dat_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) sw_xs_dat_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  socket_t sw_socket_id;
+  logic [MAX_SOCKETS-1:0] sw_req_credit_return;
+  logic [MAX_SOCKETS-1:0] sw_snp_credit_return;
+  logic [0:0] sw_tx_req_valid, sw_tx_snp_valid, sw_tx_rsp_valid, sw_tx_dat_valid;
+  logic [0:0] sw_tx_req_ready, sw_tx_snp_ready, sw_tx_rsp_ready, sw_tx_dat_ready;
+  link_msg_t sw_tx_req[1], sw_tx_snp[1], sw_tx_rsp[1];
+  link_dat_t sw_tx_dat[1];
+  logic [0:0] sw_rx_req_valid, sw_rx_snp_valid, sw_rx_rsp_valid, sw_rx_dat_valid;
+  logic [0:0] sw_rx_req_ready, sw_rx_snp_ready;
+  link_msg_t sw_rx_req[1], sw_rx_snp[1], sw_rx_rsp[1];
+  link_dat_t sw_rx_dat[1];
+  logic [0:0] sw_link_req_credit_return, sw_link_snp_credit_return;
+
+  sfx_link_switch #(
+      .SOCKETS(SOCKETS)
+  ) u_switch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .socket_id             (sw_socket_id),
+      .ot_req                (sw_ot_req.dst),
+      .xs_snp                (sw_xs_snp.dst),
+      .ot_rsp                (sw_ot_rsp.dst),
+      .it_rsp                (sw_it_rsp.dst),
+      .ot_dat                (sw_ot_dat.dst),
+      .it_dat                (sw_it_dat.dst),
+      .it_req_in             (sw_it_req_in.src),
+      .it_snp_in             (sw_it_snp_in.src),
+      .ot_rsp_in             (sw_ot_rsp_in.src),
+      .it_rsp_in             (sw_it_rsp_in.src),
+      .xs_rsp_in             (sw_xs_rsp_in.src),
+      .ot_dat_in             (sw_ot_dat_in.src),
+      .it_dat_in             (sw_it_dat_in.src),
+      .xs_dat_in             (sw_xs_dat_in.src),
+      .req_credit_return     (sw_req_credit_return),
+      .snp_credit_return     (sw_snp_credit_return),
+      .tx_req_valid          (sw_tx_req_valid),
+      .tx_req                (sw_tx_req),
+      .tx_req_ready          (sw_tx_req_ready),
+      .tx_snp_valid          (sw_tx_snp_valid),
+      .tx_snp                (sw_tx_snp),
+      .tx_snp_ready          (sw_tx_snp_ready),
+      .tx_rsp_valid          (sw_tx_rsp_valid),
+      .tx_rsp                (sw_tx_rsp),
+      .tx_rsp_ready          (sw_tx_rsp_ready),
+      .tx_dat_valid          (sw_tx_dat_valid),
+      .tx_dat                (sw_tx_dat),
+      .tx_dat_ready          (sw_tx_dat_ready),
+      .rx_req_valid          (sw_rx_req_valid),
+      .rx_req                (sw_rx_req),
+      .rx_req_ready          (sw_rx_req_ready),
+      .rx_snp_valid          (sw_rx_snp_valid),
+      .rx_snp                (sw_rx_snp),
+      .rx_snp_ready          (sw_rx_snp_ready),
+      .rx_rsp_valid          (sw_rx_rsp_valid),
+      .rx_rsp                (sw_rx_rsp),
+      .rx_dat_valid          (sw_rx_dat_valid),
+      .rx_dat                (sw_rx_dat),
+      .link_req_credit_return(sw_link_req_credit_return),
+      .link_snp_credit_return(sw_link_snp_credit_return)
+  );
+
+  // units always accept RSP and DAT
+  assign sw_ot_rsp_in.ready = 1'b1;
+  assign sw_it_rsp_in.ready = 1'b1;
+  assign sw_xs_rsp_in.ready = 1'b1;
+  assign sw_ot_dat_in.ready = 1'b1;
+  assign sw_it_dat_in.ready = 1'b1;
+  assign sw_xs_dat_in.ready = 1'b1;
+
+  // Routing expected from the link rules: unit 0 outbound, 1 inbound, 2 export.
+  function automatic int rsp_route(logic [OP_W-1:0] op);
+    case (op)
+      LRSP_COMP_ACK, LRSP_WB_CANCEL: return 1;
+      LRSP_SNP_I, LRSP_SNP_S, LRSP_SNP_POISON: return 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int dat_route(tag_space_e space);
+    case (space)
+      TAG_OUT: return 0;
+      TAG_IN:  return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  logic switch_on = 1'b0;
+  link_msg_t sw_expect_msg[6][$];  // 0 REQ, 1 SNP on the link, 2 ot RSP, 3 it RSP; 4 it REQ, 5 it SNP in
+  link_dat_t sw_expect_dat[2][$];  // by source unit on the link
+  int sw_checked;
+  logic sw_line_open[2] = '{1'b0, 1'b0};
+
+  function automatic void sw_check_msg(int queue, link_msg_t got, string where);
+    link_msg_t want;
+    if (sw_expect_msg[queue].size() == 0) begin
+      fail($sformatf("switch: unexpected message at %s", where));
+      return;
+    end
+    want = sw_expect_msg[queue].pop_front();
+    if (got != want) fail($sformatf("switch: %s got %h, expected %h", where, got, want));
+    sw_checked++;
+  endfunction
+
+  // Drives every switch port at random and checks each output. Link RSP and
+  // DAT sources are told apart by their src_tag and data bits.
+  always @(posedge clk) begin
+    link_msg_t msg;
+    link_dat_t dat;
+    int want;
+    if (!rst_n || !switch_on) begin
+      sw_ot_req.valid <= 1'b0;
+      sw_xs_snp.valid <= 1'b0;
+      sw_ot_rsp.valid <= 1'b0;
+      sw_it_rsp.valid <= 1'b0;
+      sw_ot_dat.valid <= 1'b0;
+      sw_it_dat.valid <= 1'b0;
+      sw_rx_req_valid <= '0;
+      sw_rx_snp_valid <= '0;
+      sw_rx_rsp_valid <= '0;
+      sw_rx_dat_valid <= '0;
+      sw_it_req_in.ready <= 1'b0;
+      sw_it_snp_in.ready <= 1'b0;
+      sw_tx_req_ready <= '0;
+      sw_tx_snp_ready <= '0;
+      sw_tx_rsp_ready <= '0;
+      sw_tx_dat_ready <= '0;
+      sw_req_credit_return <= '0;
+      sw_snp_credit_return <= '0;
+      sw_line_open = '{1'b0, 1'b0};
+    end else begin
+      // unit to link
+      if (sw_tx_req_valid[0] && sw_tx_req_ready[0]) sw_check_msg(0, sw_tx_req[0], "link REQ");
+      if (sw_tx_snp_valid[0] && sw_tx_snp_ready[0]) sw_check_msg(1, sw_tx_snp[0], "link SNP");
+      if (sw_tx_rsp_valid[0] && sw_tx_rsp_ready[0]) begin
+        sw_check_msg(sw_tx_rsp[0].src_tag.space == TAG_IN ? 3 : 2, sw_tx_rsp[0], "link RSP");
+      end
+      if (sw_tx_dat_valid[0] && sw_tx_dat_ready[0]) begin
+        want = int'(sw_tx_dat[0].data[0]);
+        if (sw_expect_dat[want].size() == 0) fail("switch: unexpected data on the link");
+        else if (sw_tx_dat[0] != sw_expect_dat[want].pop_front()) fail("switch: link data differs");
+        sw_checked++;
+      end
+      if (!sw_ot_req.valid || sw_ot_req.ready) begin
+        sw_ot_req.valid <= $urandom_range(0, 1);
+        sw_ot_req.data  <= random_msg(VC_REQ, 1'b0);
+      end
+      if (!sw_xs_snp.valid || sw_xs_snp.ready) begin
+        sw_xs_snp.valid <= $urandom_range(0, 1);
+        sw_xs_snp.data  <= random_msg(VC_SNP, 1'b1);
+      end
+      if (!sw_ot_rsp.valid || sw_ot_rsp.ready) begin
+        msg = random_msg(VC_RSP, 1'b0);
+        msg.src_tag.space = TAG_OUT;
+        sw_ot_rsp.valid <= $urandom_range(0, 1);
+        sw_ot_rsp.data  <= msg;
+      end
+      if (!sw_it_rsp.valid || sw_it_rsp.ready) begin
+        msg = random_msg(VC_RSP, 1'b0);
+        msg.src_tag.space = TAG_IN;
+        sw_it_rsp.valid <= $urandom_range(0, 1);
+        sw_it_rsp.data  <= msg;
+      end
+      // a unit sends the two flits of a line in order, with gaps
+      for (int u = 0; u < 2; u++) begin
+        logic offered, accepted;
+        dat = u == 0 ? sw_ot_dat.data : sw_it_dat.data;
+        offered = u == 0 ? sw_ot_dat.valid : sw_it_dat.valid;
+        accepted = offered && (u == 0 ? sw_ot_dat.ready : sw_it_dat.ready);
+        if (accepted) sw_line_open[u] = !dat.beat;
+        if (!offered || accepted) begin
+          if (sw_line_open[u]) begin
+            dat.beat = 1'b1;
+          end else begin
+            dat.beat = 1'b0;
+            dat.tag  = tag_t'($urandom);
+          end
+          dat.data = {$urandom, 1'(u)};
+          if (u == 0) begin
+            sw_ot_dat.valid <= $urandom_range(0, 1);
+            sw_ot_dat.data  <= dat;
+          end else begin
+            sw_it_dat.valid <= $urandom_range(0, 1);
+            sw_it_dat.data  <= dat;
+          end
+        end
+      end
+      sw_tx_req_ready <= 1'($urandom_range(0, 1));
+      sw_tx_snp_ready <= 1'($urandom_range(0, 1));
+      sw_tx_rsp_ready <= 1'($urandom_range(0, 1));
+      sw_tx_dat_ready <= 1'($urandom_range(0, 1));
+
+      // link to unit
+      if (sw_it_req_in.valid && sw_it_req_in.ready)
+        sw_check_msg(4, sw_it_req_in.data, "inbound REQ");
+      if (sw_it_snp_in.valid && sw_it_snp_in.ready)
+        sw_check_msg(5, sw_it_snp_in.data, "inbound SNP");
+      if (!sw_rx_req_valid[0] || sw_rx_req_ready[0]) begin
+        msg = random_msg(VC_REQ, 1'b0);
+        sw_rx_req_valid[0] <= $urandom_range(0, 1);
+        sw_rx_req[0] <= msg;
+      end
+      if (!sw_rx_snp_valid[0] || sw_rx_snp_ready[0]) begin
+        msg = random_msg(VC_SNP, 1'b0);
+        sw_rx_snp_valid[0] <= $urandom_range(0, 1);
+        sw_rx_snp[0] <= msg;
+      end
+      sw_it_req_in.ready <= 1'($urandom_range(0, 1));
+      sw_it_snp_in.ready <= 1'($urandom_range(0, 1));
+      sw_rx_rsp_valid[0] <= 1'($urandom_range(0, 1));
+      sw_rx_rsp[0] <= random_msg(VC_RSP, 1'b0);
+      dat = '0;
+      dat.tag = tag_t'($urandom);
+      dat.data = {$urandom, $urandom};
+      sw_rx_dat_valid[0] <= 1'($urandom_range(0, 1));
+      sw_rx_dat[0] <= dat;
+      sw_req_credit_return <= MAX_SOCKETS'($urandom);
+      sw_snp_credit_return <= MAX_SOCKETS'($urandom);
+    end
+  end
+
+  // expectations, recorded as messages enter the switch
+  always @(posedge clk) begin
+    link_msg_t msg;
+    if (rst_n && switch_on) begin
+      if (sw_ot_req.valid && sw_ot_req.ready) sw_expect_msg[0].push_back(sw_ot_req.data);
+      if (sw_xs_snp.valid && sw_xs_snp.ready) sw_expect_msg[1].push_back(sw_xs_snp.data);
+      if (sw_ot_rsp.valid && sw_ot_rsp.ready) sw_expect_msg[2].push_back(sw_ot_rsp.data);
+      if (sw_it_rsp.valid && sw_it_rsp.ready) sw_expect_msg[3].push_back(sw_it_rsp.data);
+      if (sw_ot_dat.valid && sw_ot_dat.ready) sw_expect_dat[0].push_back(sw_ot_dat.data);
+      if (sw_it_dat.valid && sw_it_dat.ready) sw_expect_dat[1].push_back(sw_it_dat.data);
+      // the source socket of link 0 is the other socket
+      if (sw_rx_req_valid[0] && sw_rx_req_ready[0]) begin
+        msg = sw_rx_req[0];
+        msg.socket = ~sw_socket_id[0] ? 2'd1 : 2'd0;
+        sw_expect_msg[4].push_back(msg);
+      end
+      if (sw_rx_snp_valid[0] && sw_rx_snp_ready[0]) begin
+        msg = sw_rx_snp[0];
+        msg.socket = ~sw_socket_id[0] ? 2'd1 : 2'd0;
+        sw_expect_msg[5].push_back(msg);
+      end
+      // RSP and DAT pass in the same cycle
+      if (sw_rx_rsp_valid[0]) begin
+        msg = sw_rx_rsp[0];
+        msg.socket = ~sw_socket_id[0] ? 2'd1 : 2'd0;
+        if ({sw_xs_rsp_in.valid, sw_it_rsp_in.valid, sw_ot_rsp_in.valid} != 3'(1 << rsp_route(
+                msg.op
+            ))) begin
+          fail($sformatf("switch: RSP op %0d went to the wrong unit", msg.op));
+        end
+        case (rsp_route(
+            msg.op
+        ))
+          0: if (sw_ot_rsp_in.data != msg) fail("switch: outbound RSP differs");
+          1: if (sw_it_rsp_in.data != msg) fail("switch: inbound RSP differs");
+          default: if (sw_xs_rsp_in.data != msg) fail("switch: export RSP differs");
+        endcase
+        sw_checked++;
+      end else if (sw_ot_rsp_in.valid || sw_it_rsp_in.valid || sw_xs_rsp_in.valid) begin
+        fail("switch: RSP out of nothing");
+      end
+      if (sw_rx_dat_valid[0]) begin
+        if ({sw_xs_dat_in.valid, sw_it_dat_in.valid, sw_ot_dat_in.valid} != 3'(1 << dat_route(
+                sw_rx_dat[0].tag.space
+            ))) begin
+          fail("switch: data went to the wrong unit");
+        end
+        sw_checked++;
+      end
+      if (sw_req_credit_return[~sw_socket_id[0]] != sw_link_req_credit_return[0] ||
+          sw_snp_credit_return[~sw_socket_id[0]] != sw_link_snp_credit_return[0]) begin
+        fail("switch: credit return of the wrong socket");
+      end
+    end
+  end
+
+  task automatic test_switch();
+    switch_on = 1'b1;
+    for (int id = 0; id < SOCKETS; id++) begin
+      sw_socket_id = socket_t'(id);
+      reset_dut();
+      wait_cycles(5000);
+    end
+    $display("switch: %0d messages checked", sw_checked);
+    if (sw_checked < 10000) fail("switch: too few messages checked");
+  endtask
+
+  // CRC unit under direct test
+  sfx_link_crc16 u_crc_direct (
+      .message(crc_message),
+      .crc    (crc_result)
+  );
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("messages=%d", messages));
+    void'($value$plusargs("rate_hdr=%d", rate_hdr));
+    void'($value$plusargs("rate_dat=%d", rate_dat));
+    void'($value$plusargs("backpressure=%d", backpressure));
+    void'($value$plusargs("credit_delay=%d", credit_delay));
+    void'($value$plusargs("err_mask=%d", err_mask));
+    void'($value$plusargs("err_rate=%d", err_rate));
+    void'($value$plusargs("drop_rate=%d", drop_rate));
+    void'($value$plusargs("bi_percent=%d", bi_percent));
+    void'($value$plusargs("filter_delay=%d", filter_delay));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    debug = $test$plusargs("debug");
+    if (latency < 1 || latency > LATENCY_MAX) $fatal(1, "latency %0d out of range", latency);
+    void'($urandom(seed));
+    full_credit[VC_REQ] = link_req_credits(SOCKETS);
+    full_credit[VC_SNP] = link_snp_credits(SOCKETS);
+    full_credit[VC_RSP] = LINK_RSP_CREDITS;
+    full_credit[VC_DAT] = LINK_DAT_CREDITS;
+    isolated = '0;
+    rst_n = 1'b0;
+    link_up = '0;
+    filter_ready = '0;
+    crc_message = '0;
+    sw_socket_id = '0;
+    $display("test %s seed %0d latency %0d", test_name, seed, latency);
+    case (test_name)
+      "crc_vectors": test_crc_vectors();
+      "pack_three": test_pack_three();
+      "bi_hold_timeout": test_bi_hold();
+      "replay_data": test_replay(CLASS_DATA);
+      "replay_control": test_replay(CLASS_CONTROL);
+      "replay_credit": test_replay(CLASS_CREDIT);
+      "replay_idle": test_replay(CLASS_IDLE);
+      "replay_link": test_replay(CLASS_LINK);
+      "credit_bit_errors", "credit_bit_errors_l5": test_replay(-1);
+      "credit_conservation", "credit_conservation_l24": test_replay(-1);
+      "replay_limit": test_replay_limit();
+      "link_down": test_link_down();
+      "isolated": test_isolated();
+      "saturation": test_saturation(1'b0, 100);
+      "eff_bi", "eff_bi_l24", "eff_bi_l24_hold": test_saturation(1'b1, 85);
+      "random", "random_l1", "random_l24": test_random();
+      "data_b2b": test_data_b2b();
+      "switch_routes": test_switch();
+      "reset_traffic": test_reset_traffic();
+      "class_out_of_credit": test_class_out_of_credit();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish();
+  end
+
+endmodule
