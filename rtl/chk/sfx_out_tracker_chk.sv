@@ -1,0 +1,212 @@
+// Assertions on the outbound tracker: CAM uniqueness, wake lists, allocation and handshakes.
+module sfx_out_tracker_chk
+  import sfx_pkg::*;
+  import sfx_out_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input out_info_t                info_q           [OUT_ENTRIES],
+    input out_ctrl_t                ctrl_q           [OUT_ENTRIES],
+    input out_alloc_t               alloc,
+    input out_retire_t              retire,
+    input logic        [GROUPS-1:0] group_req,
+    input logic                     all_links_usable,
+    input logic        [       6:0] free_count,
+    input logic                     fab_rsp_out_valid,
+    input logic                     fab_rsp_out_ready,
+    input fab_rsp_t                 fab_rsp_out_data,
+    input logic                     fab_dat_out_valid,
+    input logic                     fab_dat_out_ready,
+    input fab_dat_t                 fab_dat_out_data,
+    input logic                     link_req_valid,
+    input logic                     link_req_ready,
+    input link_msg_t                link_req_data,
+    input logic                     link_rsp_valid,
+    input logic                     link_rsp_ready,
+    input link_msg_t                link_rsp_data,
+    input logic                     link_dat_valid,
+    input logic                     link_dat_ready,
+    input link_dat_t                link_dat_data,
+    input logic                     link_rsp_in_ready,
+    input logic                     link_dat_in_ready,
+    input logic                     wb_fifo_push,
+    input logic        [       1:0] wb_fifo_count
+);
+
+  // Reset edges seen so far. Checker state starts from its initial value
+  // because the first reset edge has not yet cleared the design.
+  int reset_edges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_edges <= reset_edges + 1;
+    else reset_edges <= 0;
+  end
+
+  logic cam_unique;
+  logic lists_ok;
+  logic [OUT_ENTRIES-1:0] active;
+  logic [OUT_ENTRIES-1:0] parked;
+  int free_entries;
+
+  always_comb begin
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
+      parked[e] = ctrl_q[e].state == OS_PARKED;
+    end
+  end
+
+  // CAM UNIQUENESS
+  always_comb begin
+    cam_unique = 1'b1;
+    for (int a = 0; a < OUT_ENTRIES; a++) begin
+      for (int b = a + 1; b < OUT_ENTRIES; b++) begin
+        if (active[a] && active[b] && info_q[a].addr == info_q[b].addr) cam_unique = 1'b0;
+      end
+    end
+  end
+
+  // WAKE LISTS
+  // Walk every active owner's list. Each parked entry must be reached once,
+  // from an owner of its own line, and the owner's tail must be the last
+  // entry reached. A list longer than the pool has a loop.
+  always_comb begin
+    int reached[OUT_ENTRIES];
+    lists_ok = 1'b1;
+    for (int e = 0; e < OUT_ENTRIES; e++) reached[e] = 0;
+    for (int o = 0; o < OUT_ENTRIES; o++) begin
+      if (active[o] && ctrl_q[o].next_valid) begin
+        int current;
+        int steps;
+        current = o;
+        steps   = 0;
+        while (ctrl_q[current].next_valid && steps < OUT_ENTRIES) begin
+          current = int'(ctrl_q[current].next);
+          steps++;
+          reached[current]++;
+          if (!parked[current] || info_q[current].addr != info_q[o].addr) lists_ok = 1'b0;
+        end
+        if (steps >= OUT_ENTRIES || current != int'(ctrl_q[o].tail)) lists_ok = 1'b0;
+      end
+    end
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      if (parked[e] && reached[e] != 1) lists_ok = 1'b0;
+      if (!parked[e] && reached[e] != 0) lists_ok = 1'b0;
+    end
+  end
+
+  always_comb begin
+    free_entries = 0;
+    for (int e = 0; e < OUT_ENTRIES; e++) free_entries += int'(ctrl_q[e].state == OS_FREE);
+  end
+
+  // INVARIANTS
+  a_cam_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_unique)
+  else $error("two active outbound entries hold one line");
+
+  a_wake_lists :
+  assert property (@(posedge clk) disable iff (!rst_n) lists_ok)
+  else $error("wake list lost, duplicated or parked behind an inactive owner");
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) == free_entries)
+  else $error("free entry count differs from the entry states");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc.valid |-> ctrl_q[alloc.entry].state == OS_FREE)
+  else $error("allocation into an entry in use");
+
+  a_retire_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid |-> ctrl_q[retire.entry].state == OS_DONE)
+  else $error("retirement of an entry that is not done");
+
+  a_handover_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid && retire.next_valid |-> ctrl_q[retire.next].state == OS_PARKED)
+  else $error("hand-over to an entry that is not parked");
+
+  // GROUP CLOCK REQUESTS
+  a_group_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc.valid |-> group_req[alloc.entry[OUT_INDEX_W-1-:3]])
+  else $error("allocation into a group whose clock is off");
+
+  a_group_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid |-> group_req[retire.entry[OUT_INDEX_W-1-:3]])
+  else $error("retirement in a group whose clock is off");
+
+  a_group_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid && retire.next_valid |-> group_req[retire.next[OUT_INDEX_W-1-:3]])
+  else $error("hand-over into a group whose clock is off");
+
+  a_group_reset :
+  assert property (@(posedge clk) !rst_n |-> &group_req)
+  else $error("group clocks off during reset");
+
+  // HANDSHAKES
+  // Link outputs may drop a message whose link has died, so their checks
+  // hold while every link stays usable.
+  a_fab_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fab_rsp_out_valid && !fab_rsp_out_ready |=>
+                   fab_rsp_out_valid && $stable(
+      fab_rsp_out_data
+  ))
+  else $error("fabric response changed before it was taken");
+
+  a_fab_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fab_dat_out_valid && !fab_dat_out_ready |=>
+                   fab_dat_out_valid && $stable(
+      fab_dat_out_data
+  ))
+  else $error("fabric data changed before it was taken");
+
+  a_link_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !all_links_usable)
+                   link_req_valid && !link_req_ready |=>
+                   !all_links_usable || (link_req_valid && $stable(
+      link_req_data
+  )))
+  else $error("link request changed before it was taken");
+
+  a_link_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !all_links_usable)
+                   link_rsp_valid && !link_rsp_ready |=>
+                   !all_links_usable || (link_rsp_valid && $stable(
+      link_rsp_data
+  )))
+  else $error("link response changed before it was taken");
+
+  a_link_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !all_links_usable)
+                   link_dat_valid && !link_dat_ready |=>
+                   !all_links_usable || (link_dat_valid && $stable(
+      link_dat_data
+  )))
+  else $error("link data changed before it was taken");
+
+  a_link_sinks :
+  assert property (@(posedge clk) disable iff (!rst_n) link_rsp_in_ready && link_dat_in_ready)
+  else $error("link responses or data not sunk");
+
+  a_wb_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_fifo_push |-> wb_fifo_count < 2'd2)
+  else $error("writeback data FIFO overflow");
+
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_edges != 0 |-> !fab_rsp_out_valid && !fab_dat_out_valid && !link_req_valid && !link_rsp_valid &&
+      !link_dat_valid)
+  else $error("tracker output valid during reset");
+
+  // COVERAGE OF THE BYPASS CASES
+  c_park :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc.valid && alloc.park);
+  c_handover :
+  cover property (@(posedge clk) disable iff (!rst_n) retire.valid && retire.next_valid);
+
+endmodule

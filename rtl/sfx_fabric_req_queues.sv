@@ -1,0 +1,164 @@
+// Per-requester request queues with address decode and error completion of bad addresses.
+module sfx_fabric_req_queues
+  import sfx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    sfx_cfg_if.user cfg,
+
+    input  logic                      fab_req_in_valid,
+    input  fab_req_t                  fab_req_in,
+    output logic     [REQUESTERS-1:0] fab_req_in_credit,
+
+    sfx_req_arb_if.port arb,
+
+    // error completions toward the RSP egress
+    output logic     err_comp_valid,
+    output fab_rsp_t err_comp,
+    input  logic     err_comp_ready,
+
+    output logic       unmapped_valid,
+    output line_addr_t unmapped_addr
+);
+
+  localparam int SLOT_W = $clog2(REQ_QUEUE_DEPTH);
+  localparam int COUNT_W = $clog2(REQ_QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    fab_req_t req;
+    socket_t home;
+    logic error;  // unmapped or local address
+  } queued_req_t;
+
+  logic in_valid;
+  fab_req_t in_req;
+  logic decode_hit;
+  socket_t decode_home;
+  queued_req_t in_entry;
+  logic [REQUESTERS-1:0] push;
+  logic [REQUESTERS-1:0] pop;
+  logic [REQUESTERS-1:0] error_head;
+  logic [REQUESTERS-1:0] error_pop;
+  queued_req_t head[REQUESTERS];
+  logic [REQUESTERS-1:0] nonempty;
+  logic [REQUESTER_W-1:0] error_pick;
+  // occupancy per queue, read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNT_W-1:0] queue_count[REQUESTERS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic error_found;
+
+  // INPUT REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= fab_req_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fab_req_in_valid) in_req <= fab_req_in;
+  end
+
+  // ADDRESS DECODE
+  sfx_addr_decode u_decode (
+      .map (cfg.addr_map),
+      .addr(in_req.addr),
+      .hit (decode_hit),
+      .home(decode_home)
+  );
+
+  assign in_entry.req   = in_req;
+  assign in_entry.home  = decode_home;
+  assign in_entry.error = !decode_hit || decode_home == cfg.socket_id;
+
+  assign unmapped_valid = in_valid && in_entry.error;
+  assign unmapped_addr  = in_req.addr;
+
+  // QUEUES
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
+    queued_req_t slots[REQ_QUEUE_DEPTH];
+    logic [SLOT_W-1:0] read_slot;
+    logic [SLOT_W-1:0] write_slot;
+    logic [COUNT_W-1:0] count;
+
+    assign push[r] = in_valid && in_req.src == node_t'(r);
+    assign pop[r]  = arb.pop[r] || error_pop[r];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_slot  <= '0;
+        write_slot <= '0;
+        count      <= '0;
+      end else begin
+        if (push[r]) write_slot <= write_slot + 1'b1;
+        if (pop[r]) read_slot <= read_slot + 1'b1;
+        count <= count + COUNT_W'(push[r]) - COUNT_W'(pop[r]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push[r]) slots[write_slot] <= in_entry;
+    end
+
+    assign queue_count[r] = count;
+    assign head[r]        = slots[read_slot];
+    assign nonempty[r]    = count != '0;
+    assign error_head[r]  = nonempty[r] && head[r].error;
+
+    assign arb.valid[r]   = nonempty[r] && !head[r].error;
+    assign arb.req[r]     = head[r].req;
+    assign arb.home[r]    = head[r].home;
+
+    sfx_fabric_credit_return #(
+        .INITIAL(REQ_QUEUE_DEPTH)
+    ) u_credit (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .slot_freed(pop[r]),
+        .credit    (fab_req_in_credit[r])
+    );
+  end
+
+  // ERROR COMPLETIONS
+  // Requests to an unmapped or local address are answered here and never
+  // reach the tracker. The lowest requester with such a head goes first.
+  always_comb begin
+    error_found = 1'b0;
+    error_pick  = '0;
+    for (int r = REQUESTERS - 1; r >= 0; r--) begin
+      if (error_head[r]) begin
+        error_found = 1'b1;
+        error_pick  = REQUESTER_W'(r);
+      end
+    end
+  end
+
+  always_comb begin
+    error_pop = '0;
+    if (error_found && (!err_comp_valid || err_comp_ready)) error_pop[error_pick] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_comp_valid <= 1'b0;
+    end else if (|error_pop) begin
+      err_comp_valid <= 1'b1;
+    end else if (err_comp_ready) begin
+      err_comp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|error_pop) begin
+      err_comp      <= '0;
+      err_comp.op   <= FRSP_ERR_COMP;
+      err_comp.dst  <= head[error_pick].req.src;
+      err_comp.src  <= NODE_BRIDGE;
+      err_comp.tag  <= head[error_pick].req.txn;
+      err_comp.addr <= head[error_pick].req.addr;
+    end
+  end
+
+endmodule

@@ -1,0 +1,172 @@
+// Message senders of the outbound tracker: link requests, link responses and fabric responses.
+module sfx_out_msg_send
+  import sfx_pkg::*;
+  import sfx_out_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input out_info_t                   info_q   [OUT_ENTRIES],
+    input out_ctrl_t                   ctrl_q   [OUT_ENTRIES],
+    input logic      [OUT_ENTRIES-1:0] dead,
+    input logic                        isolated,
+    input socket_t                     socket_id,
+    input logic      [  MAX_LINKS-1:0] usable,
+
+    output logic       link_req_pick_valid,
+    output out_index_t link_req_pick_entry,
+    output logic       link_rsp_pick_valid,
+    output out_index_t link_rsp_pick_entry,
+    output logic       fab_rsp_pick_valid,
+    output out_index_t fab_rsp_pick_entry,
+
+    sfx_stream_if.src link_req,
+    sfx_stream_if.src link_rsp,
+    sfx_stream_if.src fab_rsp_out
+);
+
+  localparam int FIFO_DEPTH = 2;
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  logic [OUT_ENTRIES-1:0] want_link_req;
+  logic [OUT_ENTRIES-1:0] want_link_rsp;
+  logic [OUT_ENTRIES-1:0] want_fab_rsp;
+  logic [OUT_INDEX_W:0] link_req_first;
+  logic [OUT_INDEX_W:0] link_rsp_first;
+  logic [OUT_INDEX_W:0] fab_rsp_first;
+
+  link_msg_t link_req_msg;
+  link_msg_t link_rsp_msg;
+  fab_rsp_t fab_rsp_msg;
+
+  link_msg_t link_req_head;
+  link_msg_t link_rsp_head;
+  fab_rsp_t fab_rsp_head;
+  logic link_req_empty;
+  logic link_rsp_empty;
+  logic fab_rsp_empty;
+  logic [COUNT_W-1:0] link_req_count;
+  logic [COUNT_W-1:0] link_rsp_count;
+  logic [COUNT_W-1:0] fab_rsp_count;
+  logic link_req_head_ok;
+  logic link_rsp_head_ok;
+
+  // WANTS
+  always_comb begin
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      want_link_req[e] = !dead[e] &&
+          (ctrl_q[e].state == OS_RD_ISSUE || ctrl_q[e].state == OS_WB_ISSUE);
+      want_link_rsp[e] = !dead[e] &&
+          (ctrl_q[e].state == OS_RD_COMP_ACK || ctrl_q[e].state == OS_WB_CANCEL);
+      want_fab_rsp[e] = ctrl_q[e].state == OS_WB_GO;
+    end
+  end
+
+  assign link_req_first = find_first(want_link_req);
+  assign link_rsp_first = find_first(want_link_rsp);
+  assign fab_rsp_first = find_first(want_fab_rsp);
+
+  assign link_req_pick_valid = link_req_first[OUT_INDEX_W] && link_req_count < COUNT_W'(FIFO_DEPTH);
+  assign link_req_pick_entry = link_req_first[OUT_INDEX_W-1:0];
+  assign link_rsp_pick_valid = link_rsp_first[OUT_INDEX_W] && link_rsp_count < COUNT_W'(FIFO_DEPTH);
+  assign link_rsp_pick_entry = link_rsp_first[OUT_INDEX_W-1:0];
+  assign fab_rsp_pick_valid = fab_rsp_first[OUT_INDEX_W] && fab_rsp_count < COUNT_W'(FIFO_DEPTH);
+  assign fab_rsp_pick_entry = fab_rsp_first[OUT_INDEX_W-1:0];
+
+  // LINK REQUEST
+  always_comb begin
+    link_req_msg         = '0;
+    link_req_msg.socket  = info_q[link_req_pick_entry].home;
+    link_req_msg.vc      = VC_REQ;
+    link_req_msg.addr    = info_q[link_req_pick_entry].addr;
+    link_req_msg.src_tag = '{space: TAG_OUT, index: link_req_pick_entry};
+    case (info_q[link_req_pick_entry].op)
+      FREQ_WB: link_req_msg.op = LREQ_WB;
+      FREQ_RD_SHARED: link_req_msg.op = LREQ_RD_SHARED;
+      default: link_req_msg.op = LREQ_RD_OWN;
+    endcase
+  end
+
+  // LINK RESPONSE
+  always_comb begin
+    link_rsp_msg         = '0;
+    link_rsp_msg.socket  = info_q[link_rsp_pick_entry].home;
+    link_rsp_msg.vc      = VC_RSP;
+    link_rsp_msg.addr    = info_q[link_rsp_pick_entry].addr;
+    link_rsp_msg.src_tag = '{space: TAG_OUT, index: link_rsp_pick_entry};
+    if (ctrl_q[link_rsp_pick_entry].state == OS_WB_CANCEL) begin
+      link_rsp_msg.op      = LRSP_WB_CANCEL;
+      link_rsp_msg.dst_tag = ctrl_q[link_rsp_pick_entry].pull_tag;
+    end else begin
+      link_rsp_msg.op = LRSP_COMP_ACK;
+    end
+  end
+
+  // FABRIC RESPONSE
+  // An isolated bridge accepts a writeback and drops its data; a writeback to
+  // a dead link is refused with an error completion before any data moves.
+  always_comb begin
+    fab_rsp_msg      = '0;
+    fab_rsp_msg.op   = (dead[fab_rsp_pick_entry] && !isolated) ? FRSP_ERR_COMP : FRSP_WB_GO;
+    fab_rsp_msg.dst  = info_q[fab_rsp_pick_entry].src;
+    fab_rsp_msg.src  = NODE_BRIDGE;
+    fab_rsp_msg.tag  = info_q[fab_rsp_pick_entry].txn;
+    fab_rsp_msg.addr = info_q[fab_rsp_pick_entry].addr;
+  end
+
+  // OUTPUT QUEUES
+  // A queued link message whose link has died is dropped at the head, so
+  // nothing is offered to a link that is not usable.
+  assign link_req_head_ok = link_ok(usable, socket_id, link_req_head.socket);
+  assign link_rsp_head_ok = link_ok(usable, socket_id, link_rsp_head.socket);
+
+  sfx_fabric_fifo #(
+      .T    (link_msg_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_link_req_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (link_req_pick_valid),
+      .push_data(link_req_msg),
+      .pop      (!link_req_empty && (link_req.ready || !link_req_head_ok)),
+      .head     (link_req_head),
+      .empty    (link_req_empty),
+      .count    (link_req_count)
+  );
+
+  sfx_fabric_fifo #(
+      .T    (link_msg_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_link_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (link_rsp_pick_valid),
+      .push_data(link_rsp_msg),
+      .pop      (!link_rsp_empty && (link_rsp.ready || !link_rsp_head_ok)),
+      .head     (link_rsp_head),
+      .empty    (link_rsp_empty),
+      .count    (link_rsp_count)
+  );
+
+  sfx_fabric_fifo #(
+      .T    (fab_rsp_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fab_rsp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fab_rsp_pick_valid),
+      .push_data(fab_rsp_msg),
+      .pop      (fab_rsp_out.valid && fab_rsp_out.ready),
+      .head     (fab_rsp_head),
+      .empty    (fab_rsp_empty),
+      .count    (fab_rsp_count)
+  );
+
+  assign link_req.valid    = !link_req_empty && link_req_head_ok;
+  assign link_req.data     = link_req_head;
+  assign link_rsp.valid    = !link_rsp_empty && link_rsp_head_ok;
+  assign link_rsp.data     = link_rsp_head;
+  assign fab_rsp_out.valid = !fab_rsp_empty;
+  assign fab_rsp_out.data  = fab_rsp_head;
+
+endmodule

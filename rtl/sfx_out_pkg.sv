@@ -1,0 +1,94 @@
+// Entry state and fields private to the outbound tracker.
+package sfx_out_pkg;
+  import sfx_pkg::*;
+
+  localparam int OUT_INDEX_W = 6;  // entry index
+  localparam int OUT_ROW_W = OUT_INDEX_W + 1;  // buffer row, entry * 2 + beat
+
+  typedef logic [OUT_INDEX_W-1:0] out_index_t;
+
+  typedef enum logic [3:0] {
+    OS_FREE         = 4'd0,
+    OS_PARKED       = 4'd1,   // on the wake list of the line's owner
+    OS_RD_ISSUE     = 4'd2,   // read request to the home pending
+    OS_RD_WAIT      = 4'd3,   // waiting for the two data flits
+    OS_RD_DELIVER   = 4'd4,   // data or error ready for the requester
+    OS_RD_ACK_WAIT  = 4'd5,   // waiting for the requester's CompAck
+    OS_RD_COMP_ACK  = 4'd6,   // CompAck to the home pending
+    OS_WB_GO        = 4'd7,   // WbGo or ErrComp to the agent pending
+    OS_WB_DATA_WAIT = 4'd8,   // waiting for WbData or WbCancel
+    OS_WB_ISSUE     = 4'd9,   // data held, writeback request to the home pending
+    OS_WB_PULL_WAIT = 4'd10,  // data held, waiting for the pull or the completion
+    OS_WB_SEND      = 4'd11,  // pulled, data flits pending
+    OS_WB_CANCEL    = 4'd12,  // pulled after a snoop took the data, cancel pending
+    OS_WB_COMP_WAIT = 4'd13,  // waiting for the writeback completion
+    OS_DONE         = 4'd14   // waiting for the retire port
+  } out_state_e;
+
+  // fields written only at allocation
+  typedef struct packed {
+    logic        is_wb;
+    fab_req_op_e op;
+    line_addr_t  addr;
+    node_t       src;
+    tag_t        txn;
+    socket_t     home;
+  } out_info_t;
+
+  // control fields, written by every event
+  typedef struct packed {
+    out_state_e state;
+    logic       err;            // complete with an error toward the requester
+    logic       home_txn;       // the home holds a transaction that expects our CompAck
+    logic       drop_data;      // isolated writeback: accept the data, send nothing
+    grant_e     grant;
+    logic [1:0] beats;          // data beats written to the buffer
+    logic       stale;          // writeback data taken by a crossing snoop
+    tag_t       pull_tag;       // home's inbound entry from LRSP_WB_PULL
+    logic       snoop_pending;  // snoop data flits owed
+    socket_t    snoop_socket;
+    tag_t       snoop_tag;
+    logic [1:0] snoop_meta;
+    logic       next_valid;
+    out_index_t next;           // next waiter on the wake list
+    out_index_t tail;           // last waiter, valid in the owner while next_valid
+  } out_ctrl_t;
+
+  // retire port event, one per cycle
+  typedef struct packed {
+    logic       valid;
+    out_index_t entry;
+    logic       next_valid;
+    out_index_t next;
+    out_index_t tail;
+  } out_retire_t;
+
+  // allocation stage command
+  typedef struct packed {
+    logic       valid;
+    out_index_t entry;
+    out_info_t  info;
+    logic       park;
+    out_index_t owner;
+    out_index_t tail;   // entry whose next pointer takes the new waiter
+  } out_alloc_t;
+
+  // lowest set bit of an entry vector
+  function automatic logic [OUT_INDEX_W:0] find_first(logic [OUT_ENTRIES-1:0] vector);
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      if (vector[e]) return {1'b1, OUT_INDEX_W'(e)};
+    end
+    return '0;
+  endfunction
+
+  // Link l connects to socket (socket_id + 1 + l) mod 4; the unused upper
+  // bits of usable are zero in builds with fewer links.
+  function automatic logic link_ok(logic [MAX_LINKS-1:0] usable, socket_t socket_id,
+                                   socket_t socket);
+    socket_t link;
+    link = socket - socket_id - 1'b1;
+    if (link == socket_t'(MAX_LINKS)) return 1'b0;
+    return usable[link];
+  endfunction
+
+endpackage

@@ -1,0 +1,505 @@
+// Outbound tracker: home for remote-homed lines toward the local caching agents.
+module sfx_out_tracker
+  import sfx_pkg::*;
+  import sfx_out_pkg::*;
+#(
+    parameter  int SOCKETS = 2,
+    localparam int LINKS   = SOCKETS - 1
+) (
+    input logic clk,
+    input logic rst_n,
+    sfx_cfg_if.user cfg,
+    input logic [LINKS-1:0] link_usable,
+    output logic [GROUPS-1:0] group_req,
+    input logic [GROUPS-1:0] group_clk,
+    sfx_req_arb_if.arbiter arb,
+    sfx_stream_if.dst fab_rsp_in,
+    sfx_stream_if.dst fab_dat_in,
+    sfx_stream_if.src fab_rsp_out,
+    sfx_stream_if.src fab_dat_out,
+    sfx_stream_if.src link_req,
+    sfx_stream_if.src link_rsp,
+    sfx_stream_if.src link_dat,
+    sfx_stream_if.dst link_rsp_in,
+    sfx_stream_if.dst link_dat_in,
+    sfx_search_if.responder search,
+    output err_event_t err
+);
+
+  localparam int ERR_SOURCES = 5;
+
+  // ENTRY STATE
+  out_info_t info_q[OUT_ENTRIES];
+  out_ctrl_t ctrl_q[OUT_ENTRIES];
+  out_info_t info_next;
+  out_ctrl_t ctrl_next[OUT_ENTRIES];
+  logic info_write[OUT_ENTRIES];
+  line_addr_t entry_addr[OUT_ENTRIES];
+  out_index_t entry_tail[OUT_ENTRIES];
+  logic [OUT_ENTRIES-1:0] entry_free;
+  logic [OUT_ENTRIES-1:0] entry_active;
+  logic [OUT_ENTRIES-1:0] entry_next_valid;
+  logic [OUT_ENTRIES-1:0] entry_change;
+  logic [OUT_ENTRIES-1:0] dead;
+  logic [OUT_ENTRIES-1:0] snoop_dead;
+  logic [MAX_LINKS-1:0] usable;
+
+  // ALLOCATION
+  logic pool_room;
+  logic grant_valid;
+  logic [REQUESTER_W-1:0] grant_index;
+  logic [REQUESTERS-1:0] grant;
+  line_addr_t cam_addr;
+  logic cam_hit;
+  out_index_t cam_index;
+  out_alloc_t alloc;
+  // Allocation bypass events, read by the bound checker and the testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic bypass_retire_same_cycle;
+  logic bypass_retire_cycle_before;
+  logic bypass_handover;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RETIREMENT
+  logic [OUT_ENTRIES-1:0] retire_want;
+  logic [OUT_INDEX_W:0] retire_first;
+  out_retire_t retire;
+
+  // SEARCH
+  logic [OUT_ENTRIES-1:0] snoop_mask;
+  line_addr_t snoop_addr;
+  logic snoop_hit;
+  out_index_t snoop_index;
+  logic take_valid;
+  out_index_t take_entry;
+  socket_t take_socket;
+  tag_t take_tag;
+  logic [1:0] take_meta;
+
+  // INPUT EVENTS
+  tag_t fab_rsp_tag;
+  logic [OUT_ENTRIES-1:0] wb_match;
+  logic wb_match_hit;
+  out_index_t wb_match_index;
+  out_index_t link_rsp_entry;
+  out_index_t link_dat_entry;
+  logic comp_ack_valid;
+  logic comp_ack_bad;
+  logic wb_push_valid;
+  logic wb_push_bad;
+  logic wb_full;
+  logic wb_pop_valid;
+  out_index_t wb_pop_entry;
+  logic wb_pop_beat;
+  logic wb_pop_cancel;
+  logic link_rsp_ok;
+  logic link_rsp_valid;
+  logic link_rsp_bad;
+  logic link_rsp_remote_error;
+  logic link_dat_ok;
+  logic link_dat_valid;
+  logic link_dat_bad;
+
+  // SENDS
+  logic link_req_pick_valid;
+  out_index_t link_req_pick_entry;
+  logic link_rsp_pick_valid;
+  out_index_t link_rsp_pick_entry;
+  logic fab_rsp_pick_valid;
+  out_index_t fab_rsp_pick_entry;
+  logic fab_dat_done_valid;
+  out_index_t fab_dat_done_entry;
+  logic link_dat_done_valid;
+  out_index_t link_dat_done_entry;
+  logic link_dat_done_snoop;
+  logic [OUT_ENTRIES-1:0] link_hold;
+
+  // ERRORS
+  logic [ERR_SOURCES-1:0] err_event;
+  err_code_e err_code[ERR_SOURCES];
+  line_addr_t err_addr[ERR_SOURCES];
+  logic [ERR_SOURCES-1:0] err_pending;
+  err_code_e err_pending_code[ERR_SOURCES];
+  line_addr_t err_pending_addr[ERR_SOURCES];
+  logic [ERR_SOURCES-1:0] err_report;
+
+  // ---------------------------------------------------------------------------
+  // ENTRY TABLE
+  // ---------------------------------------------------------------------------
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    logic      bank_info_write[GROUP_SIZE];
+    out_info_t bank_info_next [GROUP_SIZE];
+    out_ctrl_t bank_ctrl_next [GROUP_SIZE];
+    out_info_t bank_info_q    [GROUP_SIZE];
+    out_ctrl_t bank_ctrl_q    [GROUP_SIZE];
+
+    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_entry
+      assign bank_info_write[i]     = info_write[g*GROUP_SIZE+i];
+      assign bank_info_next[i]      = info_next;
+      assign bank_ctrl_next[i]      = ctrl_next[g*GROUP_SIZE+i];
+      assign info_q[g*GROUP_SIZE+i] = bank_info_q[i];
+      assign ctrl_q[g*GROUP_SIZE+i] = bank_ctrl_q[i];
+    end
+
+    sfx_out_entry_bank u_bank (
+        .group_clk (group_clk[g]),
+        .rst_n     (rst_n),
+        .info_write(bank_info_write),
+        .info_next (bank_info_next),
+        .ctrl_next (bank_ctrl_next),
+        .info_q    (bank_info_q),
+        .ctrl_q    (bank_ctrl_q)
+    );
+
+    // A group's clock must run for reset and for every edge that changes one
+    // of its entries.
+    assign group_req[g] = !rst_n || |entry_change[g*GROUP_SIZE+:GROUP_SIZE];
+  end
+
+  always_comb begin
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      entry_change[e] = info_write[e] || (ctrl_next[e] != ctrl_q[e]);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      entry_addr[e] = info_q[e].addr;
+      entry_tail[e] = ctrl_q[e].tail;
+      entry_free[e] = ctrl_q[e].state == OS_FREE;
+      entry_active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
+      entry_next_valid[e] = ctrl_q[e].next_valid;
+      dead[e] = !entry_free[e] && (cfg.isolated || !link_ok(usable, cfg.socket_id, info_q[e].home));
+      snoop_dead[e] = cfg.isolated || !link_ok(usable, cfg.socket_id, ctrl_q[e].snoop_socket);
+    end
+  end
+
+  assign usable = MAX_LINKS'(link_usable);
+
+  // ---------------------------------------------------------------------------
+  // ALLOCATION
+  // ---------------------------------------------------------------------------
+  sfx_out_alloc_arb u_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (arb.valid),
+      .enable        (pool_room),
+      .rotate_quantum(cfg.rotate_quantum),
+      .grant_valid   (grant_valid),
+      .grant_index   (grant_index),
+      .grant         (grant)
+  );
+
+  assign arb.pop = grant;
+
+  sfx_out_alloc u_alloc (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .grant_valid               (grant_valid),
+      .grant_op                  (arb.req[grant_index].op),
+      .grant_addr                (arb.req[grant_index].addr),
+      .grant_src                 (arb.req[grant_index].src),
+      .grant_txn                 (arb.req[grant_index].txn),
+      .grant_home                (arb.home[grant_index]),
+      .pool_room                 (pool_room),
+      .cam_addr                  (cam_addr),
+      .cam_hit                   (cam_hit),
+      .cam_index                 (cam_index),
+      .free                      (entry_free),
+      .next_valid                (entry_next_valid),
+      .tail                      (entry_tail),
+      .retire                    (retire),
+      .alloc                     (alloc),
+      .bypass_retire_same_cycle  (bypass_retire_same_cycle),
+      .bypass_retire_cycle_before(bypass_retire_cycle_before),
+      .bypass_handover           (bypass_handover)
+  );
+
+  sfx_out_cam u_cam (
+      .addr       (entry_addr),
+      .alloc_mask (entry_active),
+      .alloc_addr (cam_addr),
+      .alloc_hit  (cam_hit),
+      .alloc_index(cam_index),
+      .snoop_mask (snoop_mask),
+      .snoop_addr (snoop_addr),
+      .snoop_hit  (snoop_hit),
+      .snoop_index(snoop_index)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RETIRE PORT
+  // ---------------------------------------------------------------------------
+  // One entry retires per cycle, so the allocation stage has a single
+  // retirement and hand-over to account for.
+  always_comb begin
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending;
+    end
+  end
+
+  assign retire_first = find_first(retire_want);
+
+  always_comb begin
+    retire.valid      = retire_first[OUT_INDEX_W];
+    retire.entry      = retire_first[OUT_INDEX_W-1:0];
+    retire.next_valid = ctrl_q[retire.entry].next_valid;
+    retire.next       = ctrl_q[retire.entry].next;
+    retire.tail       = ctrl_q[retire.entry].tail;
+  end
+
+  // ---------------------------------------------------------------------------
+  // FABRIC INPUTS
+  // ---------------------------------------------------------------------------
+  assign fab_rsp_tag = tag_t'(fab_rsp_in.data.tag);
+  assign fab_rsp_in.ready = 1'b1;
+  assign fab_dat_in.ready = !wb_full;
+
+  assign comp_ack_valid = fab_rsp_in.valid && fab_rsp_in.data.op == FRSP_COMP_ACK &&
+      fab_rsp_tag.space == TAG_OUT && ctrl_q[fab_rsp_tag.index].state == OS_RD_ACK_WAIT;
+  assign comp_ack_bad = fab_rsp_in.valid && !comp_ack_valid;
+
+  // WbGo carries only the agent's own tag, so writeback beats come back with
+  // that tag and are matched on requester and tag among the entries that
+  // wait for writeback data.
+  always_comb begin
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      wb_match[e] = ctrl_q[e].state == OS_WB_DATA_WAIT && info_q[e].src == fab_dat_in.data.src &&
+          info_q[e].txn == tag_t'(fab_dat_in.data.tag);
+    end
+  end
+
+  always_comb begin
+    wb_match_index = '0;
+    for (int e = 0; e < OUT_ENTRIES; e++) begin
+      if (wb_match[e]) wb_match_index = wb_match_index | OUT_INDEX_W'(e);
+    end
+  end
+
+  assign wb_match_hit = |wb_match;
+
+  assign wb_push_valid = fab_dat_in.valid && fab_dat_in.ready && wb_match_hit &&
+      (fab_dat_in.data.op == FDAT_WB_DATA || fab_dat_in.data.op == FDAT_WB_CANCEL);
+  assign wb_push_bad = fab_dat_in.valid && fab_dat_in.ready && !wb_push_valid;
+
+  // ---------------------------------------------------------------------------
+  // LINK INPUTS
+  // ---------------------------------------------------------------------------
+  // Link responses and data always sink; anything that does not fit the
+  // entry's state is dropped and logged.
+  assign link_rsp_in.ready = 1'b1;
+  assign link_dat_in.ready = 1'b1;
+  assign link_rsp_entry = link_rsp_in.data.dst_tag.index;
+  assign link_dat_entry = link_dat_in.data.tag.index;
+
+  always_comb begin
+    out_state_e state;
+    state = ctrl_q[link_rsp_entry].state;
+    link_rsp_ok = 1'b0;
+    if (link_rsp_in.data.dst_tag.space == TAG_OUT &&
+        link_rsp_in.data.socket == info_q[link_rsp_entry].home) begin
+      case (link_rsp_in.data.op)
+        LRSP_ERR_COMP:
+        link_rsp_ok = (state == OS_RD_WAIT && ctrl_q[link_rsp_entry].beats == 2'b00) ||
+            state == OS_WB_PULL_WAIT;
+        LRSP_WB_PULL: link_rsp_ok = state == OS_WB_PULL_WAIT;
+        LRSP_WB_COMP: link_rsp_ok = state == OS_WB_PULL_WAIT || state == OS_WB_COMP_WAIT;
+        default: link_rsp_ok = 1'b0;
+      endcase
+    end
+  end
+
+  assign link_rsp_valid = link_rsp_in.valid && link_rsp_ok;
+  assign link_rsp_bad = link_rsp_in.valid && !link_rsp_ok;
+  assign link_rsp_remote_error = link_rsp_valid && link_rsp_in.data.op == LRSP_ERR_COMP;
+
+  assign link_dat_ok = link_dat_in.data.tag.space == TAG_OUT &&
+      ctrl_q[link_dat_entry].state == OS_RD_WAIT &&
+      !ctrl_q[link_dat_entry].beats[link_dat_in.data.beat] &&
+      link_dat_in.data.socket == info_q[link_dat_entry].home;
+
+  assign link_dat_valid = link_dat_in.valid && link_dat_ok;
+  assign link_dat_bad = link_dat_in.valid && !link_dat_ok;
+
+  // ---------------------------------------------------------------------------
+  // ENTRY CONTROL
+  // ---------------------------------------------------------------------------
+  sfx_out_entry_ctrl u_ctrl (
+      .info_q             (info_q),
+      .ctrl_q             (ctrl_q),
+      .alloc              (alloc),
+      .retire             (retire),
+      .comp_ack_valid     (comp_ack_valid),
+      .comp_ack_entry     (fab_rsp_tag.index),
+      .wb_pop_valid       (wb_pop_valid),
+      .wb_pop_entry       (wb_pop_entry),
+      .wb_pop_beat        (wb_pop_beat),
+      .wb_pop_cancel      (wb_pop_cancel),
+      .link_rsp_valid     (link_rsp_valid),
+      .link_rsp_entry     (link_rsp_entry),
+      .link_rsp_op        (link_rsp_in.data.op),
+      .link_rsp_src_tag   (link_rsp_in.data.src_tag),
+      .link_dat_valid     (link_dat_valid),
+      .link_dat_entry     (link_dat_entry),
+      .link_dat_beat      (link_dat_in.data.beat),
+      .link_dat_grant     (grant_e'(link_dat_in.data.meta)),
+      .take_valid         (take_valid),
+      .take_entry         (take_entry),
+      .take_socket        (take_socket),
+      .take_tag           (take_tag),
+      .take_meta          (take_meta),
+      .link_req_pick_valid(link_req_pick_valid),
+      .link_req_pick_entry(link_req_pick_entry),
+      .link_rsp_pick_valid(link_rsp_pick_valid),
+      .link_rsp_pick_entry(link_rsp_pick_entry),
+      .fab_rsp_pick_valid (fab_rsp_pick_valid),
+      .fab_rsp_pick_entry (fab_rsp_pick_entry),
+      .fab_dat_done_valid (fab_dat_done_valid),
+      .fab_dat_done_entry (fab_dat_done_entry),
+      .link_dat_done_valid(link_dat_done_valid),
+      .link_dat_done_entry(link_dat_done_entry),
+      .link_dat_done_snoop(link_dat_done_snoop),
+      .isolated           (cfg.isolated),
+      .dead               (dead),
+      .snoop_dead         (snoop_dead),
+      .link_hold          (link_hold),
+      .info_write         (info_write),
+      .info_next          (info_next),
+      .ctrl_next          (ctrl_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SENDS AND DATA
+  // ---------------------------------------------------------------------------
+  sfx_out_msg_send u_send (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .info_q             (info_q),
+      .ctrl_q             (ctrl_q),
+      .dead               (dead),
+      .isolated           (cfg.isolated),
+      .socket_id          (cfg.socket_id),
+      .usable             (usable),
+      .link_req_pick_valid(link_req_pick_valid),
+      .link_req_pick_entry(link_req_pick_entry),
+      .link_rsp_pick_valid(link_rsp_pick_valid),
+      .link_rsp_pick_entry(link_rsp_pick_entry),
+      .fab_rsp_pick_valid (fab_rsp_pick_valid),
+      .fab_rsp_pick_entry (fab_rsp_pick_entry),
+      .link_req           (link_req),
+      .link_rsp           (link_rsp),
+      .fab_rsp_out        (fab_rsp_out)
+  );
+
+  sfx_out_datapath u_datapath (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .info_q             (info_q),
+      .ctrl_q             (ctrl_q),
+      .dead               (dead),
+      .snoop_dead         (snoop_dead),
+      .socket_id          (cfg.socket_id),
+      .usable             (usable),
+      .link_write_valid   (link_dat_valid),
+      .link_write_entry   (link_dat_entry),
+      .link_write_beat    (link_dat_in.data.beat),
+      .link_write_data    (link_dat_in.data.data),
+      .wb_push_valid      (wb_push_valid),
+      .wb_push_entry      (wb_match_index),
+      .wb_push_beat       (fab_dat_in.data.beat),
+      .wb_push_cancel     (fab_dat_in.data.op == FDAT_WB_CANCEL),
+      .wb_push_data       (fab_dat_in.data.data),
+      .wb_full            (wb_full),
+      .wb_pop_valid       (wb_pop_valid),
+      .wb_pop_entry       (wb_pop_entry),
+      .wb_pop_beat        (wb_pop_beat),
+      .wb_pop_cancel      (wb_pop_cancel),
+      .fab_dat_done_valid (fab_dat_done_valid),
+      .fab_dat_done_entry (fab_dat_done_entry),
+      .link_dat_done_valid(link_dat_done_valid),
+      .link_dat_done_entry(link_dat_done_entry),
+      .link_dat_done_snoop(link_dat_done_snoop),
+      .link_hold          (link_hold),
+      .fab_dat_out        (fab_dat_out),
+      .link_dat           (link_dat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SEARCH PORT
+  // ---------------------------------------------------------------------------
+  sfx_out_search u_search (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .info_q      (info_q),
+      .ctrl_q      (ctrl_q),
+      .snoop_mask  (snoop_mask),
+      .snoop_addr  (snoop_addr),
+      .snoop_hit   (snoop_hit),
+      .snoop_index (snoop_index),
+      .retire_valid(retire.valid),
+      .retire_entry(retire.entry),
+      .take_valid  (take_valid),
+      .take_entry  (take_entry),
+      .take_socket (take_socket),
+      .take_tag    (take_tag),
+      .take_meta   (take_meta),
+      .search      (search)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ERROR LOG
+  // ---------------------------------------------------------------------------
+  // Each source holds one pending event and the lowest pending one is
+  // reported per cycle. An event that finds its source still pending is not
+  // reported again.
+  assign err_event = {link_rsp_remote_error, link_dat_bad, link_rsp_bad, wb_push_bad, comp_ack_bad};
+  assign err_code[0] = ERR_NO_ENTRY;
+  assign err_code[1] = ERR_NO_ENTRY;
+  assign err_code[2] = ERR_NO_ENTRY;
+  assign err_code[3] = ERR_NO_ENTRY;
+  assign err_code[4] = ERR_REMOTE_ERROR;
+  assign err_addr[0] = fab_rsp_in.data.addr;
+  assign err_addr[1] = fab_dat_in.data.addr;
+  assign err_addr[2] = link_rsp_in.data.addr;
+  assign err_addr[3] = info_q[link_dat_entry].addr;
+  assign err_addr[4] = link_rsp_in.data.addr;
+
+  always_comb begin
+    err_report = '0;
+    for (int s = ERR_SOURCES - 1; s >= 0; s--) begin
+      if (err_pending[s]) err_report = ERR_SOURCES'(1) << s;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_pending <= '0;
+      err         <= '0;
+    end else begin
+      err <= '0;
+      for (int s = 0; s < ERR_SOURCES; s++) begin
+        if (err_report[s]) begin
+          err.valid  <= 1'b1;
+          err.code   <= err_pending_code[s];
+          err.source <= SRC_OUT_TRACKER;
+          err.addr   <= err_pending_addr[s];
+        end
+        if (err_event[s] && (!err_pending[s] || err_report[s])) begin
+          err_pending[s] <= 1'b1;
+        end else if (err_report[s]) begin
+          err_pending[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < ERR_SOURCES; s++) begin
+      if (err_event[s] && (!err_pending[s] || err_report[s])) begin
+        err_pending_code[s] <= err_code[s];
+        err_pending_addr[s] <= err_addr[s];
+      end
+    end
+  end
+
+endmodule
