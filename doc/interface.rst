@@ -406,18 +406,18 @@ Writebacks
 
 A writeback is two-phase. The writer sends WbReq, the home answers WbGo, and the
 writer sends WbData (2 beats) or one WbCancel beat. A writer matches WbGo by line
-address and copies its ``tag`` into the ``tag`` of the data or cancel. A home
-agent's WbGo carries the writer's ``txn``. The bridge, acting as home for a
-remote line, puts its outbound entry ``{TAG_OUT, e}`` in the WbGo, so the data
-that comes back names the entry.
+address and copies its ``tag`` into the ``tag`` of the data or cancel. Every
+home, the bridge included, puts the writer's ``txn`` in the WbGo, and matches the
+data or cancel by source node and ``tag``.
 
 Errors and poison
 ~~~~~~~~~~~~~~~~~
 
 An error completion is either FRSP_ERR_COMP or Data with GRANT_ERR and poison set
-(both beats). The requester completes with no state change and sends no
-CompAck. A home agent keeps no lock for a request that it completes with an
-error. Poisoned data is never installed and is passed on with poison set, as
+(both beats). The requester completes with no state change. It sends no CompAck
+for FRSP_ERR_COMP, and a home keeps no lock for a request that it completes that
+way. Data with GRANT_ERR is acknowledged with CompAck like any other Data, and the
+home keeps the line locked until that CompAck. Poisoned data is never installed and is passed on with poison set, as
 FDAT_SNP_DATA or FDAT_WB_DATA with ``poison`` = 1 or as link data with meta
 DMETA_POISON or GRANT_ERR.
 
@@ -732,8 +732,8 @@ Remote writeback
 The writeback is two-phase on the fabric and on the link.
 
 #. C sends WbReq for A to R's bridge. It takes an outbound entry ``e`` like any
-   request, parking if A is active. Entry ``e`` sends WbGo (``tag`` =
-   ``{TAG_OUT, e}``) and C answers with WbData or WbCancel. On a cancel ``e``
+   request, parking if A is active. Entry ``e`` sends WbGo (``tag`` = C's
+   ``txn``) and C answers with WbData or WbCancel. On a cancel ``e``
    retires with no link traffic.
 #. With the data in its buffer, ``e`` sends LREQ_WB (src_tag ``{TAG_OUT, e}``).
 #. H allocates inbound entry ``i`` (parking as for a read) and checks the filter
@@ -1347,8 +1347,9 @@ Registers
 ---------
 
 The configuration block is an APB slave with a 12-bit byte address and 32-bit
-registers. Accesses have no wait states. A write to a RW field takes effect in
-the cycle after the access phase. Unlisted bits read as zero and ignore writes,
+registers. Every access has one wait state: ``apb_pready`` is asserted in the
+second cycle of the access phase. A write to a RW field takes effect at the end
+of the first access cycle. Unlisted bits read as zero and ignore writes,
 and a write to a RO register is ignored without an error. An access to an
 unlisted offset, or with ``apb_paddr[1:0]`` not zero, completes with
 ``apb_pslverr``.
