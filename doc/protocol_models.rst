@@ -1,0 +1,371 @@
+Protocol models
+===============
+
+We check the coherence protocol and the tracker allocation pipeline with two
+Murphi models before the tracker RTL settles. Both are checked with rumur by
+``make model``, which calls ``dv/model/run.sh``. The script writes one copy of
+each model per configuration into ``build/model/`` by changing the constants at
+the top of the committed source, compiles the generated C with
+``cc -O2 -mcx16 -lpthread`` and runs it with two threads under a 4 GiB address
+space limit and a 300 s time-out. A configuration fails when rumur reports an
+invariant, an assertion, an error or a deadlock, or when it does not finish.
+
+Message model
+-------------
+
+``dv/model/protocol.m`` models the messages between sockets and inside them.
+Socket 0 is the home of every line. The other sockets request through their
+bridges, so the home bridge exercises the inbound tracker, the CompAck table, the
+export snoop engine and the filter, and the requesting bridges exercise the
+outbound tracker and the remote snoop entries.
+
+The model contains:
+
+- caching agents with MOESI states per line. They issue RdShared, RdOwn,
+  Upgrade and WbReq, store in M or E (a store increments a value modulo 2),
+  evict clean lines silently and answer WbGo with WbData, or with WbCancel when a
+  snoop took the data first;
+- the home agent with memory and one transaction per line. It snoops its own
+  agents, snoops the bridge through a foreign snoop entry (local requester) or as
+  a self-snoop (proxy request), writes dirty snoop data to memory and grants S, E
+  or M with data;
+- per requesting bridge, outbound entries with a line CAM and wake lists (one
+  active entry per line, arrival order), and one remote snoop entry that searches
+  the outbound tracker, broadcasts to the local agents, searches again and
+  answers;
+- at the home bridge, inbound entries with parking behind inbound, CompAck,
+  foreign snoop and eviction contexts of the same line, the CompAck table, foreign
+  snoop entries, eviction entries, the two-phase link writeback with the owner
+  check, and the sharer filter with its pins and reservations;
+- one filter set of one way, so two lines conflict and every miss on a valid
+  entry evicts it;
+- per link and direction, one FIFO per virtual channel (REQ, SNP, RSP, DAT). We
+  keep order within a VC because the link delivers flits in order and each
+  receive queue drains in order. Messages on different VCs are unordered. REQ
+  credits count the inbound entries held by a link and SNP credits the remote
+  snoop entry, both returned as soon as the entry frees.
+
+A message that the receiving context does not expect in its state is an error.
+So is a CompAck, a snoop response or a data message that matches no entry.
+
+The checks are:
+
+- one writer or many readers per line across all caches of all sockets, and at
+  most one O copy;
+- every valid copy holds the last written value, and every grant is checked
+  against it when it is installed;
+- a socket recorded as owner holds the line in at most one cache, and no other
+  remote socket holds it;
+- every remote copy is recorded in the filter;
+- the home never snoops a line while its grant to the snooped socket is in
+  flight;
+- deadlock freedom (below).
+
+The owner and filter checks apply only to a quiet line, meaning no inbound,
+CompAck, foreign snoop or eviction context, no pin and no home agent transaction
+for it. While a transaction is in flight the filter legally lags the caches
+(for example between a grant and its CompAck write).
+
+Deadlock is checked in rumur's ``stuck`` mode. A rule may start draining at any
+time, after which the agents issue nothing new and only open work can move. A
+draining state with open work and no enabled rule is a deadlock. The drained
+state keeps one enabled rule, so it is not reported. We did not use rumur's
+liveness property here because its proof took most of the run time at these
+sizes.
+
+Pipeline model
+--------------
+
+``dv/model/pipeline.m`` models the tracker allocation pipeline cycle by cycle.
+One rule firing is one clock cycle, and its parameters choose the cycle's new
+request, retirement and move. Each cycle:
+
+- retirement of one owner, with the hand-over of its wake list to the head
+  waiter (outbound entries, or CompAck entries in the inbound tracker);
+- move of one active inbound entry into a free CompAck table entry. The line
+  stays active in the CAM under the CompAck entry, and the wake list moves with
+  it;
+- allocation of the request in the allocation stage into the lowest entry that
+  was free at the start of the cycle. A request whose tracked owner is empty
+  becomes the owner, otherwise it joins the tail of the owner's wake list;
+- the CAM search stage hands its request to the allocation stage;
+- a new request is searched against the registered CAM.
+
+The CAM result is one cycle old when the request allocates. The bypass of the
+design review, finding DR-1, is modelled as a tracked owner that follows the
+allocations, retirements, hand-overs and moves of the cycle of the search and
+of the allocation cycle. Allocation never stalls, because the REQ credits
+(inbound) and the per-requester credits (outbound) cover the entries, and the
+model asserts that an entry is free.
+
+Sizes are 3 request entries, 1 CompAck entry, 2 lines and 3 requesters with
+one request each, so a wake list can hold two waiters. The checks are:
+
+- at most one active transaction per line, CompAck entries included;
+- every parked entry is on the wake list of an active owner of its line;
+- the tail pointer of every wake list names its last waiter;
+- every request is held in exactly one place (a stage, an entry or a CompAck
+  entry), becomes owner exactly once and retires only as owner;
+- waiters become owners in arrival order;
+- every request retires (rumur liveness) and no state is stuck (rumur's
+  ``stuttering`` deadlock check).
+
+Configurations and results
+--------------------------
+
+The protocol model could not run every configuration at full size within the
+300 s limit, so the larger ones are cut down as listed. Every configuration keeps
+one remote snoop entry per link, one CompAck entry, one foreign snoop entry and
+one eviction entry.
+
+.. list-table:: Protocol model configurations
+   :header-rows: 1
+
+   * - configuration
+     - sockets
+     - lines
+     - caching agents (home / socket 1 / 2 / 3)
+     - outbound entries per socket
+     - inbound entries
+     - stimulus left out
+   * - duo-1addr
+     - 2
+     - 1
+     - 1 / 2
+     - 2
+     - 1
+     - none
+   * - duo-2addr
+     - 2
+     - 2
+     - 0 / 1
+     - 1
+     - 1
+     - Upgrade, home-socket requests
+   * - quad-1addr
+     - 4
+     - 1
+     - 0 / 1 / 1 / 0
+     - 1
+     - 3
+     - Upgrade, home-socket requests, socket 3 traffic
+   * - quad-2addr
+     - 4
+     - 2
+     - 0 / 1 / 1 / 0
+     - 1
+     - 3
+     - Upgrade, home-socket requests, socket 3 traffic
+
+Results of ``dv/model/run.sh``, the script behind ``make model``, on the
+8-core team machine (states explored, wall time of the verifier alone, without
+rumur and the C compile):
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - model
+     - configuration
+     - states
+     - seconds
+     - result
+   * - protocol
+     - duo-1addr
+     - 2178484
+     - 74.4
+     - pass
+   * - protocol
+     - duo-2addr
+     - 1484040
+     - 90.5
+     - pass
+   * - protocol
+     - quad-1addr
+     - 459472
+     - 34.0
+     - pass
+   * - protocol
+     - quad-2addr
+     - 3240000 explored, not finished
+     - 300 (limit)
+     - timeout, no violation in the explored part
+   * - pipeline
+     - inbound
+     - 1705
+     - 0.3
+     - pass
+   * - pipeline
+     - outbound
+     - 1027
+     - 0.2
+     - pass
+   * - pipeline
+     - inbound, memo as written
+     - 139
+     - 0.0
+     - counterexample reproduced (expected)
+
+quad-2addr does not finish within the 300 s limit, so ``make model`` fails on
+it today. About 3.2 million states were explored, with 448 thousand still queued,
+and no invariant, assertion or deadlock was hit in that part. It is a known
+issue. Restricting socket 2 to one line was tried outside ``make model`` and did
+not finish within 300 s either. The configuration needs a larger cut or a cheaper
+state encoding.
+
+The script also runs the pipeline model with the move left out of the bypass,
+as the memo reads today, and fails unless that copy still reports the
+counterexample ``model_move_bypass`` below. This shows that the wake-list checks
+can fail.
+
+What the models leave out
+-------------------------
+
+- Lines homed on a requesting socket. Every line is homed on socket 0, so no
+  bridge is home and requester at once, and the two roles share no link credits.
+- Flit framing, CRC, replay, power states, resets, isolation, fatal link errors,
+  error completions and poisoned data.
+- The two data flits of a line travel as one message, and a fabric transfer
+  between an agent and its bridge or home agent is one step. A snoop broadcast
+  reaches every agent of a socket in one step, and the agents' answers are
+  combined at once.
+- Filter timing. A lookup, check or write is one step, with no port arbitration,
+  retention or NRU state. The filter has one set of one way.
+- The allocation arbiter of the outbound tracker and its rotation. Any waiting
+  request can allocate.
+- Credits other than REQ and SNP. RSP and DAT always sink, and the link queues
+  are sized so that the model asserts they never overflow.
+- Wake lists at the home bridge are kept as an arrival rank per line, and the
+  head entry wakes only when its line has no blocker left. A writeback whose
+  owner check then finds a new blocker parks again at the tail.
+- The reduced stimulus of the cut-down configurations (table above). In
+  particular, foreign snoops run only in duo-1addr, which has one line and so no
+  eviction. A foreign snoop that meets an eviction of its line is therefore not
+  reached by any configuration. The DR-7 cycle needs a third line (the self-snoop
+  waits for the eviction entry only when its own victim is a line other than the
+  one being evicted), so it is not reached either.
+- Livelock in the protocol model. The drain check finds states with no way out,
+  not cycles without progress. The pipeline model has a liveness check.
+
+Decisions
+---------
+
+Where the memo leaves a choice open we took the following reading.
+
+- The remote snoop entry always broadcasts to the local agents, also when its
+  first search takes the data of a writeback (``SRCH_DATA``). Skipping the
+  broadcast would leave another agent of the socket in S, which is possible after
+  a SnpShared left one agent in O and another in S.
+- A writeback entry counts as awaiting its data (``SRCH_BUSY``) from allocation
+  until the agent's WbData lands, parked entries included.
+- The second search of the remote snoop entry never waits, because the agent's
+  WbData lands in the outbound buffer in the step that answers WbGo. If the first
+  search or the broadcast already supplied dirty data, the second search leaves
+  the writeback alone (it is judged stale at the home).
+- The owner check of a link writeback parks on ``rsp_evicting`` until the
+  reservation is written, also when the eviction entry has already finished.
+- The filter write of a remote writeback clears the writer's bit in the current
+  entry. The write of a foreign snoop writes the holders that it saw.
+- The eviction entry's WbGo and WbData (or WbCancel) are one step, because it
+  holds its data. A foreign snoop that finds an eviction of its line waits for
+  the back-invalidation responses, takes the data and leaves the eviction to
+  cancel its writeback.
+- The owner invariant is "at most one cache", not "exactly one", because a socket
+  that owns a line in E evicts it silently and an owner's writeback leaves no
+  copy while the filter still records the owner.
+
+Counterexamples
+---------------
+
+Four counterexamples come from the protocol model and one from the pipeline
+model, each on the memo as written. Four are protocol faults and one
+(``model_victim_before_lookup``) is an assertion that is too strong. The
+committed models contain the proposed change in every case, so the results above
+check the protocol with the changes. Only the pipeline case is rerun by
+``make model``. The protocol cases were found while the model was built and
+their traces are kept here. Each case names the directed test that it becomes;
+none of these tests is written yet.
+
+``sys/model_compack_before_move``: CompAck reaches the home before the CompAck
+table entry exists.
+
+#. Agent 0 of socket 1 sends RdOwn(A). Outbound entry 0 sends LREQ_RD_OWN.
+#. Inbound entry 0 issues the proxy RdOwn. The self-snoop misses and the home
+   agent grants M.
+#. Inbound entry 0 sends the two data flits. Its move into the CompAck table has
+   not happened yet (the memo moves it after the flits leave, and a full table
+   delays the move further).
+#. Socket 1 installs M and returns LRSP_COMP_ACK.
+#. The CompAck matches no CompAck table entry and is dropped, so the home agent
+   keeps A locked.
+
+Proposed change: the inbound entry sends its grant only when a CompAck table
+entry is free and takes that entry in the cycle the first data flit is handed
+to the link. The test fills the CompAck table, grants one more read and returns
+its CompAck with the shortest PHY latency.
+
+``sys/model_snoop_misses_queued_wb``: a remote snoop misses a writeback that was
+still in the request queue.
+
+#. Agent X of socket 1 holds A in M, and its WbReq(A) waits in the fabric port's
+   request queue.
+#. A local RdOwn(A) at the home makes the foreign snoop send SnpInv(A) to
+   socket 1. The remote snoop entry searches the outbound tracker and finds no
+   context.
+#. The WbReq allocates, WbGo is sent, and X sends WbData to the outbound entry and
+   goes to I.
+#. The broadcast finds X in I, the answer is SnpRspI without data, and the local
+   requester reads the stale memory value.
+
+Proposed change: the remote snoop entry searches the outbound tracker again
+after its combined response in every case, not only after ``SRCH_BUSY``, and
+takes the data of a writeback entry found holding it. The test holds the
+socket's SNP channel toward X so that WbGo reaches X before the snoop.
+
+``sys/model_xsnp_write_after_answer``: a foreign snoop's filter write undoes a
+later CompAck write.
+
+#. Socket 1 owns A in M and the filter records it.
+#. A local RdOwn(A) makes the foreign snoop send SnpInv(A). Socket 1 answers with
+   data, and the foreign snoop answers the home agent before its filter write.
+#. The home agent grants the local requester and releases A. Socket 1 reads A
+   again, its self-snoop hits the same way and the CompAck table writes
+   socket 1 as owner.
+#. The foreign snoop's write lands and clears A.
+#. Socket 1 holds A while the filter does not record it, and the next local
+   RdOwn(A) is not snooped across the link.
+
+Proposed change: the foreign snoop writes the filter before it answers the
+home agent. The test holds the filter's write port busy after the foreign snoop's
+answer and runs the second remote read.
+
+``sys/model_move_bypass`` (also ``in_tracker/bypass_move``): a request joins the
+wake list of an entry that moved to the CompAck table.
+
+#. Cycle 1: requester 0 requests A and misses in the CAM.
+#. Cycle 2: requester 0 allocates entry 0 as owner. Requester 1 requests A and
+   takes entry 0 from the allocation bypass.
+#. Cycle 3: requester 1 parks behind entry 0. Requester 2 requests A and hits
+   entry 0 in the CAM.
+#. Cycle 4: entry 0 moves to CompAck entry 3 while requester 2 allocates. The
+   bypass does not cover the move, so requester 2 joins the list of entry 0,
+   which is now free.
+
+Proposed change: the allocation bypass treats a move into the CompAck table as a
+hand-over from the inbound entry to the CompAck entry. The test issues three
+same-line requests on consecutive cycles and moves the owner in the cycle the
+third allocates, and again one cycle earlier.
+
+``sys/model_victim_before_lookup``: the eviction-victim assertion is too strong.
+
+#. Socket 2 holds A. Socket 1's RdShared(A) has inbound entry 1, whose
+   self-snoop has been issued but has not yet looked the filter up.
+#. Socket 2's RdShared(B) has inbound entry 0, which misses and takes A's way
+   as victim.
+#. The assertion that a victim never matches an active entry fires. The protocol
+   itself is correct, because entry 1's lookup then sees the reservation, waits
+   and later evicts B.
+
+Proposed change: the assertion covers only contexts that hold a pin (a
+self-snoop past its lookup, a writeback past its owner check, a CompAck entry, a
+foreign snoop past its check). The test runs the sequence above on quad and
+checks that both reads complete.

@@ -1,0 +1,1592 @@
+-- Message-level model of the Sfax-SCB coherence protocol, socket 0 is home of every line.
+
+-- SIZES
+const
+  SOCKETS: 2;        -- 2 for duo, 4 for quad
+  LINES: 1;          -- both lines fall into the one filter set
+  HOME_CACHES: 2;    -- caching agents in the home socket
+  FIRST_CACHES: 2;   -- caching agents in socket 1
+  OTHER_CACHES: 1;   -- caching agents in socket 2 (quad)
+  LAST_CACHES: 1;    -- caching agents in socket 3 (quad)
+  HOME_LINES: 1;     -- lines that the home socket's agents use
+  MAX_CACHES: 2;
+  OUT_ENTRIES: 2;    -- outbound entries per requesting bridge
+  IN_ENTRIES: 2;     -- inbound entries at the home bridge
+  REQ_CREDITS: 2;    -- IN_ENTRIES / (SOCKETS - 1)
+  ACK_ENTRIES: 1;
+  XSNP_ENTRIES: 1;
+  EVICT_ENTRIES: 1;
+  RSNP_ENTRIES: 1;   -- remote snoop entries per requesting bridge
+  UPGRADES: true;          -- agents in S may issue Upgrade
+  HOME_WRITEBACKS: true;   -- agents of the home socket may write back
+  CHAN_DEPTH: 4;
+  HOME: 0;
+  TO_HOME: 0;
+  TO_REMOTE: 1;
+  VC_REQ: 0;
+  VC_SNP: 1;
+  VC_RSP: 2;
+  VC_DAT: 3;
+
+type
+  Sock: 0..SOCKETS-1;
+  Remote: 1..SOCKETS-1;
+  Line: 0..LINES-1;
+  Cid: 0..MAX_CACHES-1;
+  Val: 0..1;
+  OutIdx: 0..OUT_ENTRIES-1;
+  InIdx: 0..IN_ENTRIES-1;
+  AckIdx: 0..ACK_ENTRIES-1;
+  XsIdx: 0..XSNP_ENTRIES-1;
+  EvIdx: 0..EVICT_ENTRIES-1;
+  CtxIdx: 0..3;
+  Rank: 0..3;
+
+  Moesi: enum {C_I, C_S, C_E, C_O, C_M};
+  ReqKind: enum {P_NONE, P_RDS, P_RDO, P_UPG, P_WB};
+  SnpOp: enum {SNP_SHARED, SNP_INV};
+
+  Space: enum {T_OUT, T_IN, T_SNP, T_EVICT};
+  Ctx: record
+    space: Space;
+    idx: CtxIdx;
+  end;
+
+  LinkOp: enum {
+    L_RD_SHARED, L_RD_OWN, L_WB,
+    L_SNP_SHARED, L_SNP_INV,
+    L_COMP_ACK, L_SNP_I, L_SNP_S, L_WB_PULL, L_WB_CANCEL, L_WB_COMP,
+    L_DATA_GRANT, L_DATA_SNP, L_DATA_WB
+  };
+  Msg: record
+    op: LinkOp;
+    line: Line;
+    srcsp: Space;
+    srcidx: CtxIdx;
+    dstsp: Space;
+    dstidx: CtxIdx;
+    state: Moesi;    -- grant state, or the state left in the snooped socket
+    val: Val;
+  end;
+
+  Dir: 0..1;
+  Vc: 0..3;
+  ChanId: 0..(SOCKETS-1)*8-1;
+
+  -- caching agent, one line
+  CacheLine: record
+    st: Moesi;
+    val: Val;
+    pend: ReqKind;
+    acc: boolean;      -- request taken by its home
+    taken: boolean;    -- a snoop took the data of the pending writeback
+    wbgo: boolean;
+    gnt: boolean;      -- grant delivered, not yet installed
+    gst: Moesi;
+    gval: Val;
+  end;
+
+  -- snoops of remote sockets issued by one home-bridge context
+  Fanout: record
+    op: SnpOp;
+    tosend: array[Remote] of boolean;
+    waiting: array[Remote] of boolean;
+    left: array[Remote] of boolean;   -- holders left after the snoops
+    dirty: boolean;
+    val: Val;
+  end;
+
+  OutState: enum {O_FREE, O_PARKED, O_ISSUE, O_RD_SENT, O_DELIVER, O_ACK,
+                  O_WB_GO, O_WB_HELD, O_WB_SENT, O_WB_PULLED};
+  OutEntry: record
+    st: OutState;
+    line: Line;
+    cache: Cid;
+    op: ReqKind;
+    val: Val;
+    stale: boolean;
+    rank: Rank;
+  end;
+
+  RsnpState: enum {R_FREE, R_SEARCH, R_BCAST, R_RESEARCH, R_RESPOND};
+  RsnpEntry: record
+    st: RsnpState;
+    line: Line;
+    op: SnpOp;
+    src: Ctx;
+    busy: boolean;     -- search found a writeback awaiting its data
+    dirty: boolean;
+    val: Val;
+    shared: boolean;
+  end;
+
+  InState: enum {I_FREE, I_PARKED, I_PROXY, I_SNOOP, I_GRANT_WAIT, I_GRANTED,
+                 I_WB_CHECK, I_WB_REQ, I_WB_GO, I_WB_PULL, I_WB_WRITE};
+  SelfState: enum {SS_LOOKUP, SS_FANOUT};
+  InEntry: record
+    st: InState;
+    line: Line;
+    src: Remote;
+    otag: OutIdx;
+    op: ReqKind;
+    rank: Rank;
+    acc: boolean;
+    ss: SelfState;
+    fan: Fanout;
+    gst: Moesi;
+    gval: Val;
+    wbdata: boolean;   -- the pulled writeback brought data, not a cancel
+  end;
+
+  AckState: enum {A_FREE, A_WAIT, A_GOT};
+  AckEntry: record
+    st: AckState;
+    line: Line;
+    src: Remote;
+    gst: Moesi;
+    left: array[Remote] of boolean;
+  end;
+
+  XsState: enum {X_FREE, X_CHECK, X_EVWAIT, X_FANOUT};
+  XsEntry: record
+    st: XsState;
+    line: Line;
+    fan: Fanout;
+  end;
+
+  EvState: enum {E_FREE, E_FANOUT, E_WB};
+  EvEntry: record
+    st: EvState;
+    line: Line;
+    fan: Fanout;
+    acc: boolean;
+    taken: boolean;    -- a foreign snoop took the data
+  end;
+
+  Pin: record
+    valid: boolean;
+    tag: Line;
+  end;
+
+  BridgeRsp: enum {BR_NONE, BR_I, BR_S, BR_DATA};
+  HaWho: enum {W_CACHE, W_IN};
+  HaPhase: enum {H_SNP_ISSUE, H_SNP_WAIT, H_GRANTED, H_WBGO};
+  HaTxn: record
+    busy: boolean;
+    who: HaWho;
+    idx: CtxIdx;
+    op: ReqKind;
+    ph: HaPhase;
+    ldirty: boolean;
+    lshare: boolean;
+    lval: Val;
+    brsp: BridgeRsp;
+    bval: Val;
+  end;
+
+var
+  cache: array[Sock] of array[Cid] of array[Line] of CacheLine;
+  lastw: array[Line] of Val;
+  qcount: array[ChanId] of 0..CHAN_DEPTH;
+  qslot: array[ChanId] of array[0..CHAN_DEPTH-1] of Msg;
+
+  outb: array[Remote] of array[OutIdx] of OutEntry;
+  rsnp: array[Remote] of RsnpEntry;
+
+  inb: array[InIdx] of InEntry;
+  ackt: array[AckIdx] of AckEntry;
+  xsnp: array[XsIdx] of XsEntry;
+  evict: array[EvIdx] of EvEntry;
+  pin_in: array[InIdx] of Pin;
+  pin_ack: array[AckIdx] of Pin;
+  pin_xs: array[XsIdx] of Pin;
+
+  fvalid: boolean;
+  ftag: Line;
+  fpres: array[Remote] of boolean;
+  fown_valid: boolean;
+  fown: Remote;
+
+  mem: array[Line] of Val;
+  ha: array[Line] of HaTxn;
+
+  draining: boolean;   -- agents issue nothing new, open work must finish
+
+-- HELPERS
+function present(s: Sock; c: Cid): boolean;
+begin
+  if s = HOME then return c < HOME_CACHES; end;
+  if s = 1 then return c < FIRST_CACHES; end;
+  if s = 2 then return c < OTHER_CACHES; end;
+  return c < LAST_CACHES;
+end;
+
+function uses(s: Sock; c: Cid; a: Line): boolean;
+begin
+  return present(s, c) & (s != HOME | a < HOME_LINES);
+end;
+
+function ctx(sp: Space; i: CtxIdx): Ctx;
+var x: Ctx;
+begin
+  x.space := sp;
+  x.idx := i;
+  return x;
+end;
+
+function msg(op: LinkOp; a: Line; src: Ctx; dst: Ctx): Msg;
+var m: Msg;
+begin
+  undefine m;
+  m.op := op;
+  m.line := a;
+  m.srcsp := src.space;
+  m.srcidx := src.idx;
+  m.dstsp := dst.space;
+  m.dstidx := dst.idx;
+  return m;
+end;
+
+function chid(s: Remote; d: Dir; v: Vc): ChanId;
+begin
+  return (s - 1) * 8 + d * 4 + v;
+end;
+
+procedure send(s: Remote; d: Dir; v: Vc; m: Msg);
+var q: ChanId;
+begin
+  q := chid(s, d, v);
+  assert qcount[q] < CHAN_DEPTH "link queue overflow";
+  qslot[q][qcount[q]] := m;
+  qcount[q] := qcount[q] + 1;
+end;
+
+function head(s: Remote; d: Dir; v: Vc): Msg;
+begin
+  return qslot[chid(s, d, v)][0];
+end;
+
+procedure pop(s: Remote; d: Dir; v: Vc);
+var q: ChanId;
+begin
+  q := chid(s, d, v);
+  for i: 0..CHAN_DEPTH-2 do
+    qslot[q][i] := qslot[q][i + 1];
+  end;
+  undefine qslot[q][CHAN_DEPTH-1];
+  qcount[q] := qcount[q] - 1;
+end;
+
+function pending(s: Remote; d: Dir; v: Vc): boolean;
+begin
+  return qcount[chid(s, d, v)] > 0;
+end;
+
+function valid_st(x: Moesi): boolean;
+begin
+  return x != C_I;
+end;
+
+procedure clear_cache(var x: CacheLine);
+begin
+  undefine x;
+  x.st := C_I;
+  x.pend := P_NONE;
+  x.acc := false;
+  x.taken := false;
+  x.wbgo := false;
+  x.gnt := false;
+end;
+
+-- snoop one caching agent, returns true when it supplied dirty data
+function snoop_agent(var x: CacheLine; op: SnpOp; var v: Val): boolean;
+var dirty: boolean;
+begin
+  dirty := false;
+  if x.pend = P_WB & !x.taken & (x.st = C_M | x.st = C_O) then
+    -- writeback not yet sent: the snoop takes the data
+    dirty := true;
+    v := x.val;
+    x.taken := true;
+    x.st := C_I;
+    undefine x.val;
+  elsif x.st = C_M | x.st = C_O then
+    dirty := true;
+    v := x.val;
+    if op = SNP_SHARED then
+      x.st := C_O;
+    else
+      x.st := C_I;
+      undefine x.val;
+    end;
+  elsif x.st = C_E | x.st = C_S then
+    if op = SNP_SHARED then
+      x.st := C_S;
+    else
+      x.st := C_I;
+      undefine x.val;
+    end;
+  end;
+  return dirty;
+end;
+
+procedure clear_fanout(var f: Fanout);
+begin
+  undefine f;
+  f.dirty := false;
+  for s: Remote do
+    f.tosend[s] := false;
+    f.waiting[s] := false;
+    f.left[s] := false;
+  end;
+end;
+
+function fanout_done(f: Fanout): boolean;
+begin
+  return forall s: Remote do !f.tosend[s] & !f.waiting[s] end;
+end;
+
+function any_left(f: Fanout): boolean;
+begin
+  return exists s: Remote do f.left[s] end;
+end;
+
+-- FILTER
+function way_pinned(): boolean;
+begin
+  return (exists i: InIdx do pin_in[i].valid end)
+       | (exists k: AckIdx do pin_ack[k].valid end)
+       | (exists f: XsIdx do pin_xs[f].valid end);
+end;
+
+-- a pin or reservation on the way held for a line other than a
+function pinned_other(a: Line): boolean;
+begin
+  return (exists i: InIdx do pin_in[i].valid & pin_in[i].tag != a end)
+       | (exists k: AckIdx do pin_ack[k].valid & pin_ack[k].tag != a end)
+       | (exists f: XsIdx do pin_xs[f].valid & pin_xs[f].tag != a end);
+end;
+
+function filter_hit(a: Line): boolean;
+begin
+  return fvalid & ftag = a & !pinned_other(a);
+end;
+
+function evicting(a: Line): boolean;
+begin
+  return fvalid & ftag = a & pinned_other(a);
+end;
+
+procedure filter_write(a: Line; left: array[Remote] of boolean; own_valid: boolean; own: Remote);
+begin
+  if exists s: Remote do left[s] end then
+    fvalid := true;
+    ftag := a;
+    fpres := left;
+    fown_valid := own_valid;
+    if own_valid then fown := own; else undefine fown; end;
+  else
+    fvalid := false;
+    undefine ftag;
+    for s: Remote do fpres[s] := false; end;
+    fown_valid := false;
+    undefine fown;
+  end;
+end;
+
+-- fan-out targets from a filter hit
+procedure plan_fanout(var f: Fanout; op: SnpOp; shared_read: boolean);
+begin
+  clear_fanout(f);
+  f.op := op;
+  f.left := fpres;
+  if shared_read then
+    if fown_valid then
+      f.tosend[fown] := true;
+    end;
+  else
+    for s: Remote do
+      if fpres[s] then f.tosend[s] := true; end;
+    end;
+  end;
+end;
+
+-- COUNTS AND CREDITS
+function req_credit(s: Remote): boolean;
+var n: 0..IN_ENTRIES + CHAN_DEPTH;
+begin
+  n := qcount[chid(s, TO_HOME, VC_REQ)];
+  for i: InIdx do
+    if inb[i].st != I_FREE & inb[i].src = s then n := n + 1; end;
+  end;
+  return n < REQ_CREDITS;
+end;
+
+function snp_credit(s: Remote): boolean;
+var n: 0..RSNP_ENTRIES + CHAN_DEPTH;
+begin
+  n := qcount[chid(s, TO_REMOTE, VC_SNP)];
+  if rsnp[s].st != R_FREE then n := n + 1; end;
+  return n < RSNP_ENTRIES;
+end;
+
+-- CLEARING
+procedure clear_out(s: Remote; e: OutIdx);
+begin
+  undefine outb[s][e];
+  outb[s][e].st := O_FREE;
+end;
+
+procedure clear_in(i: InIdx);
+begin
+  undefine inb[i];
+  inb[i].st := I_FREE;
+end;
+
+procedure clear_ack(k: AckIdx);
+begin
+  undefine ackt[k];
+  ackt[k].st := A_FREE;
+end;
+
+procedure clear_xs(f: XsIdx);
+begin
+  undefine xsnp[f];
+  xsnp[f].st := X_FREE;
+end;
+
+procedure clear_ev(v: EvIdx);
+begin
+  undefine evict[v];
+  evict[v].st := E_FREE;
+end;
+
+procedure clear_ha(a: Line);
+begin
+  undefine ha[a];
+  ha[a].busy := false;
+end;
+
+procedure clear_pin(var p: Pin);
+begin
+  undefine p;
+  p.valid := false;
+end;
+
+procedure set_pin(var p: Pin; a: Line);
+begin
+  p.valid := true;
+  p.tag := a;
+end;
+
+-- OUTBOUND WAKE LIST
+procedure out_retire(s: Remote; e: OutIdx);
+var a: Line;
+begin
+  a := outb[s][e].line;
+  clear_out(s, e);
+  for j: OutIdx do
+    if outb[s][j].st = O_PARKED & outb[s][j].line = a then
+      if outb[s][j].rank = 0 then
+        outb[s][j].st := O_ISSUE;
+        undefine outb[s][j].rank;
+      else
+        outb[s][j].rank := outb[s][j].rank - 1;
+      end;
+    end;
+  end;
+end;
+
+-- INBOUND BLOCKERS
+function in_blocked(a: Line; self: InIdx; wb: boolean): boolean;
+begin
+  return (exists j: InIdx do j != self & inb[j].st != I_FREE & inb[j].st != I_PARKED & inb[j].line = a end)
+       | (exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line = a end)
+       | (exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].line = a end)
+       | (exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = a end)
+       | (wb & evicting(a));
+end;
+
+function parked_count(a: Line): Rank;
+var n: Rank;
+begin
+  n := 0;
+  for j: InIdx do
+    if inb[j].st = I_PARKED & inb[j].line = a then n := n + 1; end;
+  end;
+  return n;
+end;
+
+procedure in_park(i: InIdx);
+begin
+  inb[i].rank := parked_count(inb[i].line);
+  inb[i].st := I_PARKED;
+end;
+
+-- QUIET LINE: nothing in flight at the home bridge
+function quiet(a: Line): boolean;
+begin
+  return !(exists i: InIdx do inb[i].st != I_FREE & inb[i].st != I_PARKED & inb[i].line = a end)
+       & !(exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line = a end)
+       & !(exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].line = a end)
+       & !(exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = a end)
+       & !(exists i: InIdx do pin_in[i].valid & pin_in[i].tag = a end)
+       & !(exists k: AckIdx do pin_ack[k].valid & pin_ack[k].tag = a end)
+       & !(exists f: XsIdx do pin_xs[f].valid & pin_xs[f].tag = a end)
+       & !ha[a].busy;
+end;
+
+function grant_to(s: Remote; a: Line): boolean;
+begin
+  return (exists e: OutIdx do outb[s][e].st = O_DELIVER & outb[s][e].line = a end)
+       | (exists c: Cid do cache[s][c][a].gnt end)
+       | (exists q: 0..CHAN_DEPTH-1 do q < qcount[chid(s, TO_REMOTE, VC_DAT)]
+            & qslot[chid(s, TO_REMOTE, VC_DAT)][q].op = L_DATA_GRANT
+            & qslot[chid(s, TO_REMOTE, VC_DAT)][q].line = a end);
+end;
+
+-- START
+startstate "reset"
+begin
+  for s: Sock do for c: Cid do for a: Line do
+    clear_cache(cache[s][c][a]);
+  end; end; end;
+  for a: Line do
+    lastw[a] := 0;
+    mem[a] := 0;
+    clear_ha(a);
+  end;
+  for s: Remote do
+    for d: Dir do for v: Vc do
+      undefine qslot[chid(s, d, v)];
+      qcount[chid(s, d, v)] := 0;
+    end; end;
+    for e: OutIdx do clear_out(s, e); end;
+    undefine rsnp[s];
+    rsnp[s].st := R_FREE;
+  end;
+  for i: InIdx do clear_in(i); clear_pin(pin_in[i]); end;
+  for k: AckIdx do clear_ack(k); clear_pin(pin_ack[k]); end;
+  for f: XsIdx do clear_xs(f); clear_pin(pin_xs[f]); end;
+  for v: EvIdx do clear_ev(v); end;
+  fvalid := false;
+  undefine ftag;
+  for s: Remote do fpres[s] := false; end;
+  fown_valid := false;
+  undefine fown;
+  draining := false;
+end;
+
+-- CACHING AGENTS
+ruleset s: Sock; c: Cid; a: Line do
+  alias x: cache[s][c][a] do
+
+  rule "store"
+    !draining & present(s, c) & x.pend = P_NONE & (x.st = C_M | x.st = C_E)
+  ==>
+  begin
+    x.st := C_M;
+    x.val := (x.val + 1) % 2;
+    lastw[a] := x.val;
+  end;
+
+  rule "silent evict"
+    !draining & present(s, c) & x.pend = P_NONE & (x.st = C_S | x.st = C_E)
+  ==>
+  begin
+    x.st := C_I;
+    undefine x.val;
+  end;
+
+  rule "RdShared"
+    !draining & uses(s, c, a) & x.pend = P_NONE & x.st = C_I
+  ==>
+  begin
+    x.pend := P_RDS;
+  end;
+
+  rule "RdOwn"
+    !draining & uses(s, c, a) & x.pend = P_NONE & x.st = C_I
+  ==>
+  begin
+    x.pend := P_RDO;
+  end;
+
+  rule "Upgrade"
+    UPGRADES & !draining & present(s, c) & x.pend = P_NONE & x.st = C_S
+  ==>
+  begin
+    x.pend := P_UPG;
+  end;
+
+  rule "WbReq"
+    (HOME_WRITEBACKS | s != HOME) & !draining & present(s, c) & x.pend = P_NONE & (x.st = C_M | x.st = C_O)
+  ==>
+  begin
+    x.pend := P_WB;
+  end;
+
+  rule "install grant"
+    x.gnt
+  ==>
+  var found: boolean;
+  begin
+    assert x.gval = lastw[a] "read returned a stale value";
+    x.st := x.gst;
+    x.val := x.gval;
+    x.pend := P_NONE;
+    x.acc := false;
+    x.gnt := false;
+    undefine x.gst;
+    undefine x.gval;
+    if s = HOME then
+      assert ha[a].busy & ha[a].ph = H_GRANTED & ha[a].who = W_CACHE "CompAck without grant";
+      clear_ha(a);
+    else
+      found := false;
+      for e: OutIdx do
+        if outb[s][e].st = O_DELIVER & outb[s][e].line = a & outb[s][e].cache = c then
+          outb[s][e].st := O_ACK;
+          found := true;
+        end;
+      end;
+      assert found "CompAck matches no outbound entry";
+    end;
+  end;
+
+  rule "answer WbGo"
+    x.wbgo
+  ==>
+  var found: boolean;
+  begin
+    if s = HOME then
+      assert ha[a].busy & ha[a].ph = H_WBGO "writeback data without WbGo";
+      if !x.taken then mem[a] := x.val; end;
+      clear_ha(a);
+    else
+      found := false;
+      for e: OutIdx do
+        if outb[s][e].st = O_WB_GO & outb[s][e].line = a & outb[s][e].cache = c then
+          found := true;
+          if x.taken then
+            out_retire(s, e);
+          else
+            outb[s][e].st := O_WB_HELD;
+            outb[s][e].val := x.val;
+          end;
+        end;
+      end;
+      assert found "writeback data matches no outbound entry";
+    end;
+    if !x.taken then
+      x.st := C_I;
+      undefine x.val;
+    end;
+    x.pend := P_NONE;
+    x.acc := false;
+    x.taken := false;
+    x.wbgo := false;
+  end;
+
+  endalias;
+end;
+
+-- OUTBOUND TRACKER
+ruleset s: Remote; c: Cid; a: Line do
+  rule "outbound allocate"
+    present(s, c) & cache[s][c][a].pend != P_NONE & !cache[s][c][a].acc
+    & exists e: OutIdx do outb[s][e].st = O_FREE end
+  ==>
+  var e: OutIdx; n: Rank; active: boolean;
+  begin
+    e := 0;
+    while outb[s][e].st != O_FREE do e := e + 1; end;
+    active := false;
+    n := 0;
+    for j: OutIdx do
+      if outb[s][j].st != O_FREE & outb[s][j].line = a then
+        if outb[s][j].st = O_PARKED then n := n + 1; else active := true; end;
+      end;
+    end;
+    outb[s][e].line := a;
+    outb[s][e].cache := c;
+    outb[s][e].op := cache[s][c][a].pend;
+    outb[s][e].stale := false;
+    if active then
+      outb[s][e].st := O_PARKED;
+      outb[s][e].rank := n;
+    else
+      assert n = 0 "parked entry without an active owner";
+      outb[s][e].st := O_ISSUE;
+    end;
+    cache[s][c][a].acc := true;
+  end;
+end;
+
+ruleset s: Remote; e: OutIdx do
+  alias o: outb[s][e] do
+
+  rule "outbound send read"
+    o.st = O_ISSUE & o.op != P_WB & req_credit(s)
+  ==>
+  begin
+    send(s, TO_HOME, VC_REQ,
+         msg((o.op = P_RDS ? L_RD_SHARED : L_RD_OWN), o.line, ctx(T_OUT, e), ctx(T_OUT, e)));
+    o.st := O_RD_SENT;
+  end;
+
+  rule "outbound WbGo"
+    o.st = O_ISSUE & o.op = P_WB
+  ==>
+  begin
+    cache[s][o.cache][o.line].wbgo := true;
+    o.st := O_WB_GO;
+  end;
+
+  rule "outbound send writeback"
+    o.st = O_WB_HELD & req_credit(s)
+  ==>
+  begin
+    send(s, TO_HOME, VC_REQ, msg(L_WB, o.line, ctx(T_OUT, e), ctx(T_OUT, e)));
+    o.st := O_WB_SENT;
+  end;
+
+  rule "outbound CompAck"
+    o.st = O_ACK
+  ==>
+  begin
+    send(s, TO_HOME, VC_RSP, msg(L_COMP_ACK, o.line, ctx(T_OUT, e), ctx(T_IN, 0)));
+    out_retire(s, e);
+  end;
+
+  endalias;
+end;
+
+-- REQUESTING BRIDGE RECEIVE
+ruleset s: Remote do
+
+  rule "remote receives data"
+    pending(s, TO_REMOTE, VC_DAT)
+  ==>
+  var m: Msg; e: OutIdx;
+  begin
+    m := head(s, TO_REMOTE, VC_DAT);
+    pop(s, TO_REMOTE, VC_DAT);
+    if m.op != L_DATA_GRANT | m.dstsp != T_OUT | m.dstidx > OUT_ENTRIES-1 then
+      error "unexpected data at the requesting bridge";
+    end;
+    e := m.dstidx;
+    if outb[s][e].st != O_RD_SENT | outb[s][e].line != m.line then
+      error "grant for an outbound entry in the wrong state";
+    end;
+    alias x: cache[s][outb[s][e].cache][m.line] do
+      x.gnt := true;
+      x.gst := m.state;
+      x.gval := m.val;
+    endalias;
+    outb[s][e].st := O_DELIVER;
+  end;
+
+  rule "remote receives response"
+    pending(s, TO_REMOTE, VC_RSP)
+  ==>
+  var m: Msg; e: OutIdx; r: Msg;
+  begin
+    m := head(s, TO_REMOTE, VC_RSP);
+    pop(s, TO_REMOTE, VC_RSP);
+    if m.dstsp != T_OUT | m.dstidx > OUT_ENTRIES-1 then
+      error "response to a context that does not exist";
+    end;
+    e := m.dstidx;
+    alias o: outb[s][e] do
+    if m.op = L_WB_PULL then
+      if o.st != O_WB_SENT | o.line != m.line then
+        error "WB_PULL for an entry in the wrong state";
+      end;
+      if o.stale then
+        send(s, TO_HOME, VC_RSP, msg(L_WB_CANCEL, o.line, ctx(T_OUT, e), ctx(m.srcsp, m.srcidx)));
+      else
+        r := msg(L_DATA_WB, o.line, ctx(T_OUT, e), ctx(m.srcsp, m.srcidx));
+        r.val := o.val;
+        send(s, TO_HOME, VC_DAT, r);
+      end;
+      o.st := O_WB_PULLED;
+    elsif m.op = L_WB_COMP then
+      if (o.st != O_WB_SENT & o.st != O_WB_PULLED) | o.line != m.line then
+        error "WB_COMP for an entry in the wrong state";
+      end;
+      out_retire(s, e);
+    else
+      error "unexpected response at the requesting bridge";
+    end;
+    endalias;
+  end;
+
+  rule "remote receives snoop"
+    pending(s, TO_REMOTE, VC_SNP)
+  ==>
+  var m: Msg;
+  begin
+    m := head(s, TO_REMOTE, VC_SNP);
+    pop(s, TO_REMOTE, VC_SNP);
+    if rsnp[s].st != R_FREE then
+      error "snoop without a remote snoop entry";
+    end;
+    if m.op != L_SNP_SHARED & m.op != L_SNP_INV then
+      error "unexpected message on the snoop channel";
+    end;
+    -- the home never snoops a line while its grant to this socket is in flight
+    assert !grant_to(s, m.line) "snoop crossed a grant";
+    rsnp[s].st := R_SEARCH;
+    rsnp[s].line := m.line;
+    rsnp[s].op := (m.op = L_SNP_SHARED ? SNP_SHARED : SNP_INV);
+    rsnp[s].src := ctx(m.srcsp, m.srcidx);
+    rsnp[s].dirty := false;
+    rsnp[s].shared := false;
+    rsnp[s].busy := false;
+  end;
+
+end;
+
+-- REMOTE SNOOP ENTRIES
+ruleset s: Remote do
+  alias r: rsnp[s] do
+
+  rule "remote snoop search"
+    r.st = R_SEARCH
+  ==>
+  begin
+    for e: OutIdx do
+      if outb[s][e].st != O_FREE & outb[s][e].op = P_WB & outb[s][e].line = r.line then
+        if (outb[s][e].st = O_WB_HELD | outb[s][e].st = O_WB_SENT) & !outb[s][e].stale then
+          r.dirty := true;
+          r.val := outb[s][e].val;
+          outb[s][e].stale := true;
+        elsif outb[s][e].st = O_PARKED | outb[s][e].st = O_ISSUE | outb[s][e].st = O_WB_GO then
+          r.busy := true;
+        end;
+      end;
+    end;
+    r.st := R_BCAST;
+  end;
+
+  rule "remote snoop broadcast"
+    r.st = R_BCAST
+  ==>
+  var v: Val;
+  begin
+    for c: Cid do
+      if present(s, c) then
+        if snoop_agent(cache[s][c][r.line], r.op, v) then
+          assert !r.dirty "two dirty copies in one socket";
+          r.dirty := true;
+          r.val := v;
+        end;
+        if valid_st(cache[s][c][r.line].st) then r.shared := true; end;
+      end;
+    end;
+    r.st := R_RESEARCH;
+  end;
+
+  -- Search again whatever the first search found, because a writeback that was still in
+  -- the request queue can take the agent's data before the broadcast reaches it. The
+  -- agent's WbData lands in the outbound buffer in the step that answers WbGo, so this
+  -- search never has to wait for data on the fabric.
+  rule "remote snoop search again"
+    r.st = R_RESEARCH
+  ==>
+  begin
+    for e: OutIdx do
+      if outb[s][e].st != O_FREE & outb[s][e].op = P_WB & outb[s][e].line = r.line
+         & (outb[s][e].st = O_WB_HELD | outb[s][e].st = O_WB_SENT) & !outb[s][e].stale
+         & !r.dirty then
+        r.dirty := true;
+        r.val := outb[s][e].val;
+        outb[s][e].stale := true;
+      end;
+    end;
+    r.st := R_RESPOND;
+  end;
+
+  rule "remote snoop respond"
+    r.st = R_RESPOND
+  ==>
+  var m: Msg;
+  begin
+    if r.dirty then
+      m := msg(L_DATA_SNP, r.line, ctx(T_SNP, 0), r.src);
+      m.state := (r.shared ? C_S : C_I);
+      m.val := r.val;
+      send(s, TO_HOME, VC_DAT, m);
+    else
+      send(s, TO_HOME, VC_RSP, msg((r.shared ? L_SNP_S : L_SNP_I), r.line, ctx(T_SNP, 0), r.src));
+    end;
+    undefine r;
+    r.st := R_FREE;
+  end;
+
+  endalias;
+end;
+
+-- HOME AGENT
+procedure ha_snoop_local(a: Line; except_valid: boolean; except: Cid; op: SnpOp);
+var v: Val;
+begin
+  ha[a].ldirty := false;
+  ha[a].lshare := false;
+  for c: Cid do
+    if present(HOME, c) & !(except_valid & c = except) then
+      if snoop_agent(cache[HOME][c][a], op, v) then
+        assert !ha[a].ldirty "two dirty copies in the home socket";
+        ha[a].ldirty := true;
+        ha[a].lval := v;
+      end;
+      if valid_st(cache[HOME][c][a].st) then ha[a].lshare := true; end;
+    end;
+  end;
+end;
+
+ruleset a: Line do
+  alias h: ha[a] do
+
+  ruleset c: Cid do
+    rule "home accepts local read"
+      !h.busy & present(HOME, c) & !cache[HOME][c][a].acc
+      & (cache[HOME][c][a].pend = P_RDS | cache[HOME][c][a].pend = P_RDO | cache[HOME][c][a].pend = P_UPG)
+    ==>
+    begin
+      h.busy := true;
+      h.who := W_CACHE;
+      h.idx := c;
+      h.op := cache[HOME][c][a].pend;
+      h.ph := H_SNP_ISSUE;
+      h.brsp := BR_NONE;
+      cache[HOME][c][a].acc := true;
+    end;
+
+    rule "home accepts local writeback"
+      !h.busy & present(HOME, c) & !cache[HOME][c][a].acc & cache[HOME][c][a].pend = P_WB
+    ==>
+    begin
+      h.busy := true;
+      h.who := W_CACHE;
+      h.idx := c;
+      h.op := P_WB;
+      h.ph := H_WBGO;
+      cache[HOME][c][a].acc := true;
+      cache[HOME][c][a].wbgo := true;
+    end;
+  end;
+
+  ruleset i: InIdx do
+    rule "home accepts proxy read"
+      !h.busy & inb[i].st = I_PROXY & inb[i].line = a & !inb[i].acc
+    ==>
+    begin
+      h.busy := true;
+      h.who := W_IN;
+      h.idx := i;
+      h.op := inb[i].op;
+      h.ph := H_SNP_ISSUE;
+      h.brsp := BR_NONE;
+      inb[i].acc := true;
+    end;
+
+    rule "home accepts bridge writeback"
+      !h.busy & inb[i].st = I_WB_REQ & inb[i].line = a
+    ==>
+    begin
+      h.busy := true;
+      h.who := W_IN;
+      h.idx := i;
+      h.op := P_WB;
+      h.ph := H_WBGO;
+      inb[i].st := I_WB_GO;
+    end;
+  end;
+
+  -- The eviction entry holds its data, so WbGo and WbData or WbCancel are taken as one step.
+  ruleset v: EvIdx do
+    rule "home takes eviction writeback"
+      !h.busy & evict[v].st = E_WB & evict[v].line = a
+    ==>
+    begin
+      if !evict[v].taken then mem[a] := evict[v].fan.val; end;
+      clear_ev(v);
+    end;
+  end;
+
+  rule "home snoops for local requester"
+    h.busy & h.ph = H_SNP_ISSUE & h.who = W_CACHE
+    & exists f: XsIdx do xsnp[f].st = X_FREE end
+  ==>
+  var f: XsIdx;
+  begin
+    f := 0;
+    while xsnp[f].st != X_FREE do f := f + 1; end;
+    ha_snoop_local(a, true, h.idx, (h.op = P_RDS ? SNP_SHARED : SNP_INV));
+    clear_fanout(xsnp[f].fan);
+    xsnp[f].fan.op := (h.op = P_RDS ? SNP_SHARED : SNP_INV);
+    xsnp[f].st := X_CHECK;
+    xsnp[f].line := a;
+    h.ph := H_SNP_WAIT;
+  end;
+
+  rule "home snoops for proxy read"
+    h.busy & h.ph = H_SNP_ISSUE & h.who = W_IN
+  ==>
+  begin
+    ha_snoop_local(a, false, 0, (h.op = P_RDS ? SNP_SHARED : SNP_INV));
+    assert inb[h.idx].st = I_PROXY "self-snoop without proxy request";
+    inb[h.idx].st := I_SNOOP;
+    inb[h.idx].ss := SS_LOOKUP;
+    h.ph := H_SNP_WAIT;
+  end;
+
+  rule "home grants"
+    h.busy & h.ph = H_SNP_WAIT & h.brsp != BR_NONE
+  ==>
+  var v: Val; g: Moesi;
+  begin
+    assert !(h.ldirty & h.brsp = BR_DATA) "dirty data from two sockets";
+    if h.ldirty then
+      v := h.lval;
+      mem[a] := v;
+    elsif h.brsp = BR_DATA then
+      v := h.bval;
+      mem[a] := v;
+    else
+      v := mem[a];
+    end;
+    if h.op = P_RDS then
+      g := ((!h.lshare & h.brsp = BR_I) ? C_E : C_S);
+    else
+      g := C_M;
+    end;
+    if h.who = W_CACHE then
+      cache[HOME][h.idx][a].gnt := true;
+      cache[HOME][h.idx][a].gst := g;
+      cache[HOME][h.idx][a].gval := v;
+    else
+      assert inb[h.idx].st = I_GRANT_WAIT "grant to an inbound entry in the wrong state";
+      inb[h.idx].st := I_GRANTED;
+      inb[h.idx].gst := g;
+      inb[h.idx].gval := v;
+    end;
+    h.ph := H_GRANTED;
+    undefine h.ldirty;
+    undefine h.lshare;
+    undefine h.lval;
+    undefine h.brsp;
+    undefine h.bval;
+  end;
+
+  endalias;
+end;
+
+-- HOME BRIDGE RECEIVE
+procedure fanout_response(var f: Fanout; s: Remote; m: Msg);
+begin
+  if !f.waiting[s] then
+    error "snoop response without a snoop";
+  end;
+  f.waiting[s] := false;
+  if m.op = L_DATA_SNP then
+    assert !f.dirty "dirty data from two sockets";
+    f.dirty := true;
+    f.val := m.val;
+    f.left[s] := (m.state = C_S);
+  else
+    f.left[s] := (m.op = L_SNP_S);
+  end;
+end;
+
+procedure home_snoop_response(s: Remote; m: Msg);
+begin
+  if m.dstsp = T_IN & m.dstidx <= IN_ENTRIES-1 then
+    if inb[m.dstidx].st != I_SNOOP | inb[m.dstidx].ss != SS_FANOUT
+       | inb[m.dstidx].line != m.line then
+      error "snoop response for an inbound entry in the wrong state";
+    end;
+    fanout_response(inb[m.dstidx].fan, s, m);
+  elsif m.dstsp = T_SNP & m.dstidx <= XSNP_ENTRIES-1 then
+    if xsnp[m.dstidx].st != X_FANOUT | xsnp[m.dstidx].line != m.line then
+      error "snoop response for a foreign snoop in the wrong state";
+    end;
+    fanout_response(xsnp[m.dstidx].fan, s, m);
+  elsif m.dstsp = T_EVICT & m.dstidx <= EVICT_ENTRIES-1 then
+    if evict[m.dstidx].st != E_FANOUT | evict[m.dstidx].line != m.line then
+      error "snoop response for an eviction in the wrong state";
+    end;
+    fanout_response(evict[m.dstidx].fan, s, m);
+  else
+    error "snoop response to a context that does not exist";
+  end;
+end;
+
+ruleset s: Remote do
+
+  rule "home receives request"
+    pending(s, TO_HOME, VC_REQ)
+  ==>
+  var m: Msg; i: InIdx;
+  begin
+    m := head(s, TO_HOME, VC_REQ);
+    pop(s, TO_HOME, VC_REQ);
+    if !exists j: InIdx do inb[j].st = I_FREE end then
+      error "request without an inbound entry";
+    end;
+    i := 0;
+    while inb[i].st != I_FREE do i := i + 1; end;
+    inb[i].line := m.line;
+    inb[i].src := s;
+    inb[i].otag := m.srcidx;
+    inb[i].acc := false;
+    if m.op = L_RD_SHARED then
+      inb[i].op := P_RDS;
+    elsif m.op = L_RD_OWN then
+      inb[i].op := P_RDO;
+    elsif m.op = L_WB then
+      inb[i].op := P_WB;
+    else
+      error "unexpected message on the request channel";
+    end;
+    if in_blocked(m.line, i, false) | parked_count(m.line) > 0 then
+      in_park(i);
+    elsif inb[i].op = P_WB then
+      inb[i].st := I_WB_CHECK;
+    else
+      inb[i].st := I_PROXY;
+    end;
+  end;
+
+  rule "home receives response"
+    pending(s, TO_HOME, VC_RSP)
+  ==>
+  var m: Msg; found: boolean;
+  begin
+    m := head(s, TO_HOME, VC_RSP);
+    pop(s, TO_HOME, VC_RSP);
+    if m.op = L_COMP_ACK then
+      found := false;
+      for k: AckIdx do
+        if ackt[k].st = A_WAIT & ackt[k].line = m.line & ackt[k].src = s then
+          ackt[k].st := A_GOT;
+          found := true;
+        end;
+      end;
+      if !found then
+        error "CompAck matches no CompAck table entry";
+      end;
+    elsif m.op = L_SNP_I | m.op = L_SNP_S then
+      home_snoop_response(s, m);
+    elsif m.op = L_WB_CANCEL then
+      if m.dstsp != T_IN | m.dstidx > IN_ENTRIES-1 then
+        error "WB_CANCEL to a context that does not exist";
+      end;
+      if inb[m.dstidx].st != I_WB_PULL | inb[m.dstidx].src != s then
+        error "WB_CANCEL for an inbound entry in the wrong state";
+      end;
+      inb[m.dstidx].wbdata := false;
+      inb[m.dstidx].st := I_WB_WRITE;
+    else
+      error "unexpected response at the home bridge";
+    end;
+  end;
+
+  rule "home receives data"
+    pending(s, TO_HOME, VC_DAT)
+  ==>
+  var m: Msg;
+  begin
+    m := head(s, TO_HOME, VC_DAT);
+    pop(s, TO_HOME, VC_DAT);
+    if m.op = L_DATA_SNP then
+      home_snoop_response(s, m);
+    elsif m.op = L_DATA_WB then
+      if m.dstsp != T_IN | m.dstidx > IN_ENTRIES-1 then
+        error "writeback data to a context that does not exist";
+      end;
+      if inb[m.dstidx].st != I_WB_PULL | inb[m.dstidx].src != s then
+        error "writeback data for an inbound entry in the wrong state";
+      end;
+      inb[m.dstidx].wbdata := true;
+      inb[m.dstidx].gval := m.val;
+      inb[m.dstidx].st := I_WB_WRITE;
+    else
+      error "unexpected data at the home bridge";
+    end;
+  end;
+
+end;
+
+-- SNOOP FAN-OUT
+procedure send_snoop(s: Remote; var f: Fanout; a: Line; src: Ctx);
+begin
+  send(s, TO_REMOTE, VC_SNP, msg((f.op = SNP_SHARED ? L_SNP_SHARED : L_SNP_INV), a, src, src));
+  f.tosend[s] := false;
+  f.waiting[s] := true;
+end;
+
+ruleset s: Remote do
+  ruleset i: InIdx do
+    rule "self-snoop to remote"
+      inb[i].st = I_SNOOP & inb[i].ss = SS_FANOUT & inb[i].fan.tosend[s] & snp_credit(s)
+    ==>
+    begin
+      send_snoop(s, inb[i].fan, inb[i].line, ctx(T_IN, i));
+    end;
+  end;
+
+  ruleset f: XsIdx do
+    rule "foreign snoop to remote"
+      xsnp[f].st = X_FANOUT & xsnp[f].fan.tosend[s] & snp_credit(s)
+    ==>
+    begin
+      send_snoop(s, xsnp[f].fan, xsnp[f].line, ctx(T_SNP, f));
+    end;
+  end;
+
+  ruleset v: EvIdx do
+    rule "back-invalidate remote"
+      evict[v].st = E_FANOUT & evict[v].fan.tosend[s] & snp_credit(s)
+    ==>
+    begin
+      send_snoop(s, evict[v].fan, evict[v].line, ctx(T_EVICT, v));
+    end;
+  end;
+end;
+
+-- INBOUND TRACKER
+function bridge_answer(f: Fanout): BridgeRsp;
+begin
+  if f.dirty then return BR_DATA; end;
+  if any_left(f) then return BR_S; end;
+  return BR_I;
+end;
+
+ruleset i: InIdx do
+  alias n: inb[i] do
+
+  rule "inbound wakes"
+    n.st = I_PARKED & n.rank = 0 & !in_blocked(n.line, i, n.op = P_WB)
+  ==>
+  begin
+    for j: InIdx do
+      if j != i & inb[j].st = I_PARKED & inb[j].line = n.line then
+        inb[j].rank := inb[j].rank - 1;
+      end;
+    end;
+    undefine n.rank;
+    n.acc := false;
+    n.st := (n.op = P_WB ? I_WB_CHECK : I_PROXY);
+  end;
+
+  -- A miss needs an unpinned way, and a valid victim also needs an eviction entry.
+  rule "self-snoop lookup"
+    n.st = I_SNOOP & n.ss = SS_LOOKUP
+    & (filter_hit(n.line)
+       | (!way_pinned() & (!fvalid | exists v: EvIdx do evict[v].st = E_FREE end)))
+  ==>
+  var v: EvIdx;
+  begin
+    if filter_hit(n.line) then
+      set_pin(pin_in[i], n.line);
+      plan_fanout(n.fan, (n.op = P_RDS ? SNP_SHARED : SNP_INV), n.op = P_RDS);
+    else
+      if fvalid then
+        v := 0;
+        while evict[v].st != E_FREE do v := v + 1; end;
+        -- An inbound entry whose lookup or owner check has not yet run can match the
+        -- victim, and waits or parks on the reservation. Only pinned contexts are checked.
+        assert !(exists j: InIdx do pin_in[j].valid & inb[j].line = ftag end)
+             & !(exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line = ftag end)
+             & !(exists f: XsIdx do pin_xs[f].valid & xsnp[f].line = ftag end)
+             "eviction victim matches a pinned line";
+        evict[v].st := E_FANOUT;
+        evict[v].line := ftag;
+        evict[v].acc := false;
+        evict[v].taken := false;
+        clear_fanout(evict[v].fan);
+        evict[v].fan.op := SNP_INV;
+        for s: Remote do
+          if fpres[s] then evict[v].fan.tosend[s] := true; end;
+        end;
+      end;
+      set_pin(pin_in[i], n.line);
+      clear_fanout(n.fan);
+    end;
+    n.ss := SS_FANOUT;
+  end;
+
+  rule "self-snoop answers home"
+    n.st = I_SNOOP & n.ss = SS_FANOUT & fanout_done(n.fan)
+  ==>
+  begin
+    assert ha[n.line].busy & ha[n.line].ph = H_SNP_WAIT & ha[n.line].who = W_IN "self-snoop answer without a home transaction";
+    ha[n.line].brsp := bridge_answer(n.fan);
+    if n.fan.dirty then ha[n.line].bval := n.fan.val; end;
+    n.fan.dirty := false;
+    undefine n.fan.val;
+    undefine n.fan.op;
+    undefine n.ss;
+    n.st := I_GRANT_WAIT;
+  end;
+
+  -- The CompAck table entry is taken in the cycle that the grant leaves, because the
+  -- requester's CompAck can return before a later move.
+  rule "inbound sends grant"
+    n.st = I_GRANTED & exists k: AckIdx do ackt[k].st = A_FREE end
+  ==>
+  var m: Msg; k: AckIdx;
+  begin
+    m := msg(L_DATA_GRANT, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag));
+    m.state := n.gst;
+    m.val := n.gval;
+    send(n.src, TO_REMOTE, VC_DAT, m);
+    k := 0;
+    while ackt[k].st != A_FREE do k := k + 1; end;
+    ackt[k].st := A_WAIT;
+    ackt[k].line := n.line;
+    ackt[k].src := n.src;
+    ackt[k].gst := n.gst;
+    ackt[k].left := n.fan.left;
+    assert pin_in[i].valid "grant without a pinned way";
+    pin_ack[k] := pin_in[i];
+    clear_pin(pin_in[i]);
+    clear_in(i);
+  end;
+
+  rule "writeback owner check"
+    n.st = I_WB_CHECK
+  ==>
+  begin
+    if evicting(n.line)
+       | (exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].line = n.line end)
+       | (exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = n.line end) then
+      in_park(i);
+    elsif filter_hit(n.line) & fown_valid & fown = n.src then
+      set_pin(pin_in[i], n.line);
+      n.st := I_WB_REQ;
+    else
+      send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+      clear_in(i);
+    end;
+  end;
+
+  rule "inbound sends WB_PULL"
+    n.st = I_WB_GO
+  ==>
+  begin
+    send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_PULL, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+    n.st := I_WB_PULL;
+  end;
+
+  rule "inbound writeback to home"
+    n.st = I_WB_WRITE & !isundefined(n.wbdata)
+  ==>
+  begin
+    assert ha[n.line].busy & ha[n.line].ph = H_WBGO & ha[n.line].who = W_IN & ha[n.line].idx = i
+           "writeback data without WbGo";
+    if n.wbdata then mem[n.line] := n.gval; end;
+    clear_ha(n.line);
+    undefine n.gval;
+    if !n.wbdata then
+      clear_pin(pin_in[i]);
+      send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+      clear_in(i);
+    else
+      undefine n.wbdata;
+    end;
+  end;
+
+  rule "inbound writeback filter write"
+    n.st = I_WB_WRITE & isundefined(n.wbdata)
+  ==>
+  var left: array[Remote] of boolean;
+  begin
+    if fvalid & ftag = n.line then
+      left := fpres;
+      left[n.src] := false;
+      filter_write(n.line, left, false, n.src);
+    end;
+    clear_pin(pin_in[i]);
+    send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+    clear_in(i);
+  end;
+
+  endalias;
+end;
+
+-- COMPACK TABLE
+ruleset k: AckIdx do
+  rule "CompAck table retires"
+    ackt[k].st = A_GOT
+  ==>
+  var left: array[Remote] of boolean;
+  begin
+    left := ackt[k].left;
+    left[ackt[k].src] := true;
+    filter_write(ackt[k].line, left, ackt[k].gst = C_E | ackt[k].gst = C_M, ackt[k].src);
+    clear_pin(pin_ack[k]);
+    assert ha[ackt[k].line].busy & ha[ackt[k].line].ph = H_GRANTED & ha[ackt[k].line].who = W_IN
+           "CompAck without a home transaction";
+    clear_ha(ackt[k].line);
+    clear_ack(k);
+  end;
+end;
+
+-- FOREIGN SNOOPS
+ruleset f: XsIdx do
+  alias x: xsnp[f] do
+
+  rule "foreign snoop check"
+    x.st = X_CHECK
+  ==>
+  var op: SnpOp;
+  begin
+    if exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = x.line end then
+      x.st := X_EVWAIT;
+    elsif filter_hit(x.line) then
+      set_pin(pin_xs[f], x.line);
+      if x.fan.op = SNP_SHARED & !fown_valid then
+        ha[x.line].brsp := BR_S;
+        clear_pin(pin_xs[f]);
+        clear_xs(f);
+      else
+        op := x.fan.op;
+        plan_fanout(x.fan, op, op = SNP_SHARED);
+        x.st := X_FANOUT;
+      end;
+    else
+      ha[x.line].brsp := BR_I;
+      clear_xs(f);
+    end;
+  end;
+
+  -- The filter is written before the home is answered. Answering first lets the home
+  -- finish a new transaction on the line whose CompAck write this write would undo.
+  rule "foreign snoop writes filter and answers home"
+    x.st = X_FANOUT & fanout_done(x.fan)
+  ==>
+  begin
+    filter_write(x.line, x.fan.left, false, 1);
+    clear_pin(pin_xs[f]);
+    ha[x.line].brsp := bridge_answer(x.fan);
+    if x.fan.dirty then ha[x.line].bval := x.fan.val; end;
+    clear_xs(f);
+  end;
+
+  rule "foreign snoop takes eviction data"
+    x.st = X_EVWAIT
+    & !(exists v: EvIdx do evict[v].st = E_FANOUT & evict[v].line = x.line end)
+  ==>
+  begin
+    ha[x.line].brsp := BR_I;
+    for v: EvIdx do
+      if evict[v].st = E_WB & evict[v].line = x.line & !evict[v].taken then
+        ha[x.line].brsp := BR_DATA;
+        ha[x.line].bval := evict[v].fan.val;
+        evict[v].taken := true;
+      end;
+    end;
+    clear_xs(f);
+  end;
+
+  endalias;
+end;
+
+-- EVICTIONS
+ruleset v: EvIdx do
+  rule "back-invalidation done"
+    evict[v].st = E_FANOUT & fanout_done(evict[v].fan)
+  ==>
+  begin
+    if evict[v].fan.dirty then
+      evict[v].st := E_WB;
+    else
+      clear_ev(v);
+    end;
+  end;
+end;
+
+-- DRAIN
+-- Once draining, a state with open work and no enabled rule is reported by the
+-- deadlock check. The drained state keeps one enabled rule so that it is not.
+function idle(): boolean;
+begin
+  return (forall s: Sock do forall c: Cid do forall a: Line do
+            cache[s][c][a].pend = P_NONE & !cache[s][c][a].gnt end end end)
+       & (forall s: Remote do forall e: OutIdx do outb[s][e].st = O_FREE end end)
+       & (forall s: Remote do rsnp[s].st = R_FREE end)
+       & (forall q: ChanId do qcount[q] = 0 end)
+       & (forall i: InIdx do inb[i].st = I_FREE end)
+       & (forall k: AckIdx do ackt[k].st = A_FREE end)
+       & (forall f: XsIdx do xsnp[f].st = X_FREE end)
+       & (forall v: EvIdx do evict[v].st = E_FREE end)
+       & (forall a: Line do !ha[a].busy end)
+       & !way_pinned();
+end;
+
+rule "start draining"
+  !draining
+==>
+begin
+  draining := true;
+end;
+
+rule "drained"
+  draining & idle()
+==>
+begin
+end;
+
+-- INVARIANTS
+invariant "one writer or many readers"
+  forall a: Line do
+    forall s1: Sock do forall c1: Cid do
+      (cache[s1][c1][a].st = C_M | cache[s1][c1][a].st = C_E)
+      -> forall s2: Sock do forall c2: Cid do
+           (s1 = s2 & c1 = c2) | cache[s2][c2][a].st = C_I
+         end end
+    end end
+  end;
+
+invariant "one owned copy"
+  forall a: Line do
+    forall s1: Sock do forall c1: Cid do
+      cache[s1][c1][a].st = C_O
+      -> forall s2: Sock do forall c2: Cid do
+           (s1 = s2 & c1 = c2) | cache[s2][c2][a].st = C_I | cache[s2][c2][a].st = C_S
+         end end
+    end end
+  end;
+
+invariant "every copy holds the last written value"
+  forall a: Line do forall s: Sock do forall c: Cid do
+    cache[s][c][a].st != C_I -> cache[s][c][a].val = lastw[a]
+  end end end;
+
+invariant "owner socket holds the line in at most one cache"
+  forall a: Line do
+    (fvalid & ftag = a & fown_valid & quiet(a))
+    -> forall c1: Cid do forall c2: Cid do
+         c1 = c2 | cache[fown][c1][a].st = C_I | cache[fown][c2][a].st = C_I
+       end end
+  end;
+
+invariant "filter records every remote copy"
+  forall a: Line do
+    (exists s: Remote do exists c: Cid do cache[s][c][a].st != C_I end end & quiet(a))
+    -> forall s: Remote do forall c: Cid do
+         cache[s][c][a].st != C_I -> (fvalid & ftag = a & fpres[s])
+       end end
+  end;
+
+invariant "filter owner holds the only remote copies"
+  forall a: Line do
+    (fvalid & ftag = a & fown_valid & quiet(a))
+    -> forall t: Remote do forall c: Cid do
+         t = fown | cache[t][c][a].st = C_I
+       end end
+  end;

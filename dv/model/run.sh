@@ -1,0 +1,115 @@
+#!/usr/bin/env bash
+# Checks the protocol and pipeline models with rumur in every configuration.
+set -u
+
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+SRC=$ROOT/dv/model
+OUT=$ROOT/build/model
+TIMEOUT=300              # seconds per configuration
+MEMORY_KB=4194304        # 4 GiB address space per verifier
+THREADS=2
+
+mkdir -p "$OUT"
+command -v rumur >/dev/null || { echo "FAIL rumur not found (apt-get install rumur)"; exit 1; }
+command -v cc >/dev/null || { echo "FAIL cc not found"; exit 1; }
+
+# CONFIGURATIONS
+# name: constant=value pairs applied to the committed source
+PROTOCOL=(
+  "duo-1addr    SOCKETS=2 LINES=1 HOME_CACHES=1 FIRST_CACHES=2 OUT_ENTRIES=2 IN_ENTRIES=1 REQ_CREDITS=1 UPGRADES=true HOME_WRITEBACKS=true HOME_LINES=1"
+  "duo-2addr    SOCKETS=2 LINES=2 HOME_CACHES=0 FIRST_CACHES=1 OUT_ENTRIES=1 IN_ENTRIES=1 REQ_CREDITS=1 UPGRADES=false HOME_WRITEBACKS=false HOME_LINES=1"
+  "quad-1addr   SOCKETS=4 LINES=1 HOME_CACHES=0 FIRST_CACHES=1 OTHER_CACHES=1 LAST_CACHES=0 OUT_ENTRIES=1 IN_ENTRIES=3 REQ_CREDITS=1 UPGRADES=false HOME_WRITEBACKS=false HOME_LINES=1"
+  "quad-2addr   SOCKETS=4 LINES=2 HOME_CACHES=0 FIRST_CACHES=1 OTHER_CACHES=1 LAST_CACHES=0 OUT_ENTRIES=1 IN_ENTRIES=3 REQ_CREDITS=1 UPGRADES=false HOME_WRITEBACKS=false HOME_LINES=1"
+)
+PIPELINE=(
+  "inbound      INBOUND=true"
+  "outbound     INBOUND=false"
+)
+
+# Memo text as written, expected to fail with the given message.
+EXPECTED_FAIL=(
+  "pipeline inbound-move-not-bypassed|joined the wake list of an entry that is not active|s/^  if o != NIL \& o = mvf then o := mvt; end;\$//"
+)
+
+configure() {
+  local source=$1 target=$2; shift 2
+  local script=()
+  for pair in "$@"; do
+    script+=(-e "s/^  ${pair%%=*}: [^;]*;/  ${pair%%=*}: ${pair#*=};/")
+  done
+  sed "${script[@]}" "$source" > "$target"
+  for pair in "$@"; do
+    grep -q "^  ${pair%%=*}: ${pair#*=};" "$target" || { echo "constant ${pair%%=*} not found"; return 1; }
+  done
+}
+
+# verify <model file> <name> <deadlock mode>, sets RESULT, STATES, SECONDS_TAKEN, LOG
+verify() {
+  local model=$1 name=$2 deadlock=$3
+  LOG=$OUT/$name.log
+  STATES=-
+  SECONDS_TAKEN=-
+  if ! rumur --threads "$THREADS" --deadlock-detection "$deadlock" --pack-state off \
+       --output "$OUT/$name.c" "$model" > "$LOG" 2>&1; then
+    RESULT="rumur error"; return
+  fi
+  if ! cc -O2 -mcx16 -o "$OUT/$name" "$OUT/$name.c" -lpthread >> "$LOG" 2>&1; then
+    RESULT="compile error"; return
+  fi
+  local start end rc
+  start=$(date +%s.%N)
+  ( ulimit -v "$MEMORY_KB"; timeout "$TIMEOUT" "$OUT/$name" ) > "$LOG.run" 2>&1
+  rc=$?
+  end=$(date +%s.%N)
+  SECONDS_TAKEN=$(awk -v a="$start" -v b="$end" 'BEGIN { printf "%.1f", b - a }')
+  STATES=$(sed -n 's/^[[:space:]]*\([0-9]*\) states, [0-9]* rules fired.*/\1/p' "$LOG.run" | tail -1)
+  [ -n "$STATES" ] || STATES=-
+  if [ $rc -eq 124 ]; then
+    RESULT="timeout"
+  elif [ $rc -eq 0 ] && grep -q "No error found" "$LOG.run" && [ "$STATES" != - ]; then
+    RESULT="pass"
+  else
+    RESULT="fail: $(grep -A2 'error trace for the error' "$LOG.run" | sed -n 3p | sed 's/^[[:space:]]*//')"
+    [ "$RESULT" = "fail: " ] && RESULT="fail (exit $rc)"
+  fi
+}
+
+status=0
+printf "%-10s %-30s %12s %9s  %s\n" model configuration states seconds result
+
+for line in "${PROTOCOL[@]}"; do
+  read -r name pairs <<< "$line"
+  configure "$SRC/protocol.m" "$OUT/protocol-$name.m" $pairs || { status=1; continue; }
+  verify "$OUT/protocol-$name.m" "protocol-$name" stuck
+  printf "%-10s %-30s %12s %9s  %s\n" protocol "$name" "$STATES" "$SECONDS_TAKEN" "$RESULT"
+  [ "$RESULT" = pass ] || status=1
+done
+
+for line in "${PIPELINE[@]}"; do
+  read -r name pairs <<< "$line"
+  configure "$SRC/pipeline.m" "$OUT/pipeline-$name.m" $pairs || { status=1; continue; }
+  verify "$OUT/pipeline-$name.m" "pipeline-$name" stuttering
+  printf "%-10s %-30s %12s %9s  %s\n" pipeline "$name" "$STATES" "$SECONDS_TAKEN" "$RESULT"
+  [ "$RESULT" = pass ] || status=1
+done
+
+# the checks must still find the counterexamples of the memo as written
+for line in "${EXPECTED_FAIL[@]}"; do
+  IFS='|' read -r head expect edit <<< "$line"
+  read -r model name <<< "$head"
+  sed "$edit" "$SRC/$model.m" > "$OUT/$model-$name.m"
+  if cmp -s "$SRC/$model.m" "$OUT/$model-$name.m"; then
+    printf "%-10s %-30s %12s %9s  %s\n" "$model" "$name" - - "edit did not apply"
+    status=1; continue
+  fi
+  verify "$OUT/$model-$name.m" "$model-$name" stuttering
+  if [[ $RESULT == "fail: "*"$expect"* ]]; then
+    RESULT="counterexample reproduced"
+  else
+    RESULT="expected '$expect', got: $RESULT"
+    status=1
+  fi
+  printf "%-10s %-30s %12s %9s  %s\n" "$model" "$name" "$STATES" "$SECONDS_TAKEN" "$RESULT"
+done
+
+exit $status
