@@ -16,6 +16,7 @@ rtl/sfx_cfg_err_log.sv
 rtl/sfx_power_mgr.sv
 rtl/sfx_export_data.sv
 rtl/sfx_export_evict.sv
+rtl/sfx_export_search.sv
 rtl/sfx_export_snoop.sv
 rtl/sfx_fabric_credit_return.sv
 rtl/sfx_fabric_egress.sv
@@ -30,6 +31,7 @@ rtl/sfx_in_ack_table.sv
 rtl/sfx_in_alloc.sv
 rtl/sfx_in_data.sv
 rtl/sfx_in_fifo.sv
+rtl/sfx_in_home_ack.sv
 rtl/sfx_in_req_entries.sv
 rtl/sfx_in_rsnp.sv
 rtl/sfx_in_tracker.sv

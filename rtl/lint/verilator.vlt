@@ -33,3 +33,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_addr_decode.sv" -match "*'addr'[13:0
 lint_off -rule UNUSEDPARAM -file "*rtl/sfx_pkg.sv" -match "*'LINE_DATA_W'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/sfx_pkg.sv" -match "*'NODE_HOME_BASE'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/sfx_pkg.sv" -match "*'PHY_LATENCY_MAX'*"
+
+// FILTER AND SEARCH ANSWERS
+// A self-snoop lookup that neither hits nor reserves is the all-pinned case,
+// because the filter's select logic makes the two exclusive for FOP_LOOKUP. The
+// export snoop engine decodes it that way and retries, so rsp_all_pinned is only
+// for readability of traces.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_filter_if.sv" -match "*'rsp_all_pinned'*"
+// rsp_index repeats rsp_tag.index, and the requesters use the tag.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_search_if.sv" -match "*'rsp_index'*"

@@ -1,0 +1,81 @@
+// Checker for sfx_export_snoop: eviction victims, self-snoop contexts and waiters.
+module sfx_export_snoop_chk
+  import sfx_pkg::*;
+#(
+    parameter int CONTEXTS = IN_ENTRIES + XSNP_ENTRIES
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      evict_create,
+    input logic                      evict_free_found,
+    input line_addr_t                victim_addr,
+    input logic       [CONTEXTS-1:0] ctx_busy,
+    input logic       [CONTEXTS-1:0] ctx_pinned,
+    input line_addr_t                ctx_addr        [CONTEXTS],
+    input logic       [CONTEXTS-1:0] ctx_evict_wait,
+    input logic       [         4:0] ctx_evict_index [CONTEXTS],
+    input logic                      accept_self,
+    input logic                      accept_self_ok,
+    input logic                      fab_snp_ready,
+    input logic                      filter_ready,
+    input logic                      isolated,
+    input logic                      link_snp_valid,
+    input logic                      fab_rsp_valid,
+    input logic                      fab_req_valid,
+    input logic                      release_valid
+);
+
+  logic victim_pinned;
+  logic two_waiters;
+
+  always_comb begin
+    victim_pinned = 1'b0;
+    two_waiters   = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ctx_busy[c] && ctx_pinned[c] && ctx_addr[c] == victim_addr) begin
+        victim_pinned = 1'b1;
+      end
+      for (int d = c + 1; d < CONTEXTS; d++) begin
+        if (ctx_evict_wait[c] && ctx_evict_wait[d] && ctx_evict_index[c] == ctx_evict_index[d]) begin
+          two_waiters = 1'b1;
+        end
+      end
+    end
+  end
+
+  // the inbound and CompAck pins are checked by the filter and the testbench
+  a_victim_not_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_create |-> !victim_pinned)
+  else $error("sfx_export_snoop_chk: eviction victim is pinned by a snoop context");
+
+  a_eviction_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_create |-> evict_free_found)
+  else $error("sfx_export_snoop_chk: lookup answered with a victim and no eviction entry");
+
+  a_self_snoop_context_free :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_self |-> accept_self_ok)
+  else $error("sfx_export_snoop_chk: self-snoop for a busy inbound context");
+
+  a_one_waiter_per_eviction :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_waiters)
+  else $error("sfx_export_snoop_chk: two snoops wait on one eviction");
+
+  a_no_link_traffic_isolated :
+  assert property (@(posedge clk) disable iff (!rst_n) isolated |-> !link_snp_valid)
+  else $error("sfx_export_snoop_chk: snoop sent on the link while isolated");
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {link_snp_valid, fab_rsp_valid, fab_req_valid, release_valid, fab_snp_ready}
+  ))
+  else $error("sfx_export_snoop_chk: unknown valid");
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(link_snp_valid || fab_rsp_valid || fab_req_valid))
+  else $error("sfx_export_snoop_chk: output valid during reset");
+
+  // filter_ready is only used by the bind for the cover below
+  c_snoop_before_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) !filter_ready && fab_snp_ready);
+
+endmodule

@@ -1,0 +1,118 @@
+// Checker for sfx_in_tracker: wake lists, allocation and credits.
+module sfx_in_tracker_chk
+  import sfx_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         filter_ready,
+    input logic                         req_valid,
+    input logic                         req_ready,
+    input logic                         alloc_pending,                   // stage 2 holds a request
+    input logic                         free_found,
+    input logic       [ IN_ENTRIES-1:0] cam_valid,
+    input logic       [ IN_ENTRIES-1:0] cam_has_next,
+    input logic       [            5:0] cam_next         [ IN_ENTRIES],
+    input line_addr_t                   cam_addr         [ IN_ENTRIES],
+    input logic       [ IN_ENTRIES-1:0] parked,
+    input logic       [ACK_ENTRIES-1:0] ack_valid,
+    input logic       [ACK_ENTRIES-1:0] ack_has_next,
+    input logic       [            5:0] ack_next         [ACK_ENTRIES],
+    input line_addr_t                   ack_addr         [ACK_ENTRIES],
+    input logic       [MAX_SOCKETS-1:0] req_credit_return,
+    input logic       [MAX_SOCKETS-1:0] snp_credit_return,
+    input socket_t                      socket_id,
+    input logic                         link_rsp_valid,
+    input logic                         link_dat_valid,
+    input logic                         fab_req_valid,
+    input logic                         fab_snp_valid,
+    input logic                         fab_rsp_valid,
+    input logic                         fab_dat_valid,
+    input logic                         report_push,
+    input logic                         report_full
+);
+
+  // ---------------------------------------------------------------------------
+  // WAKE LISTS
+  // ---------------------------------------------------------------------------
+  logic [IN_ENTRIES-1:0] has_owner;  // a parked entry is named by exactly one predecessor
+  logic                  two_owners;
+
+  always_comb begin
+    for (int p = 0; p < IN_ENTRIES; p++) begin
+      int named;
+      named = 0;
+      for (int i = 0; i < IN_ENTRIES; i++) begin
+        if (cam_valid[i] && cam_has_next[i] && cam_next[i] == 6'(p) && cam_addr[i] == cam_addr[p]) begin
+          named++;
+        end
+      end
+      for (int k = 0; k < ACK_ENTRIES; k++) begin
+        if (ack_valid[k] && ack_has_next[k] && ack_next[k] == 6'(p) && ack_addr[k] == cam_addr[p]) begin
+          named++;
+        end
+      end
+      has_owner[p] = named == 1;
+    end
+  end
+
+  // one line owner among the request entries and the CompAck table
+  always_comb begin
+    two_owners = 1'b0;
+    for (int i = 0; i < IN_ENTRIES; i++) begin
+      for (int j = i + 1; j < IN_ENTRIES; j++) begin
+        if (cam_valid[i] && cam_valid[j] && !parked[i] && !parked[j] && cam_addr[i] == cam_addr[j]) begin
+          two_owners = 1'b1;
+        end
+      end
+      for (int k = 0; k < ACK_ENTRIES; k++) begin
+        if (cam_valid[i] && ack_valid[k] && !parked[i] && cam_addr[i] == ack_addr[k]) begin
+          two_owners = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < IN_ENTRIES; p++) begin : g_parked
+    a_parked_has_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) parked[p] |-> has_owner[p])
+    else $error("sfx_in_tracker_chk: parked entry %0d is on no active wake list", p);
+  end
+
+  a_one_owner_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_owners)
+  else $error("sfx_in_tracker_chk: two active transactions on one line");
+
+  // ---------------------------------------------------------------------------
+  // ALLOCATION AND CREDITS
+  // ---------------------------------------------------------------------------
+  a_no_request_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_ready |-> filter_ready)
+  else $error("sfx_in_tracker_chk: request accepted before the filter is ready");
+
+  a_entry_for_every_request :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_pending |-> free_found)
+  else $error("sfx_in_tracker_chk: request reached allocation with no free entry");
+
+  a_credit_not_own_socket :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !req_credit_return[socket_id] && !snp_credit_return[socket_id])
+  else $error("sfx_in_tracker_chk: credit returned to the own socket");
+
+  a_report_room :
+  assert property (@(posedge clk) disable iff (!rst_n) report_push |-> !report_full)
+  else $error("sfx_in_tracker_chk: self-snoop data report queue overflow");
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {link_rsp_valid, link_dat_valid, fab_req_valid, fab_snp_valid, fab_rsp_valid, fab_dat_valid}
+  ))
+  else $error("sfx_in_tracker_chk: unknown valid");
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(req_credit_return || snp_credit_return))
+  else $error("sfx_in_tracker_chk: credit pulse during reset");
+
+endmodule

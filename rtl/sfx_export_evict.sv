@@ -1,0 +1,332 @@
+// Eviction entries: back-invalidation of filter victims and their writeback.
+module sfx_export_evict
+  import sfx_pkg::*;
+#(
+    parameter int SOCKETS = 2,
+    localparam int EVICT_INDEX_W = $clog2(EVICT_ENTRIES)
+) (
+    input logic clk,
+    input logic rst_n,
+    input socket_t socket_id,
+    input logic [MAX_SOCKETS-1:0] socket_usable,
+
+    // CREATION FROM A LOOKUP RESPONSE
+    input  logic                              create_valid,
+    input  line_addr_t                        create_addr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  filter_entry_t                     create_entry,  // presence only
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                              free_found,
+    output logic          [EVICT_INDEX_W-1:0] free_index,
+    output logic          [EVICT_ENTRIES-1:0] free_vec,
+
+    // LINE SEARCH
+    output logic [EVICT_ENTRIES-1:0] active,
+    output line_addr_t addr[EVICT_ENTRIES],
+    output logic [EVICT_ENTRIES-1:0] answered,  // all holders answered
+    output logic [EVICT_ENTRIES-1:0] lendable,  // dirty data not yet written back
+
+    // A WAITING HOME-AGENT SNOOP
+    input logic                     take_valid,
+    input logic [EVICT_INDEX_W-1:0] take_index,
+    input logic                     lend_done_valid,
+    input logic [EVICT_INDEX_W-1:0] lend_done_index,
+
+    // BACK-INVALIDATION SNOOPS AND ANSWERS
+    output logic      snoop_valid,
+    input  logic      snoop_ready,
+    output link_msg_t snoop,
+    input  logic      rsp_valid,    // already decoded to this pool
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  link_msg_t rsp,          // destination tag only
+    output logic      rsp_ok,
+    input  logic      data_valid,
+    input  link_dat_t data,         // tag, beat and meta only
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      data_ok,
+
+    // WRITEBACK
+    output logic                         wb_req_valid,
+    input  logic                         wb_req_ready,
+    output fab_req_t                     wb_req,
+    input  logic                         go_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fab_rsp_t                     go,              // op, source and tag only
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         go_ok,
+    output logic                         job_valid,
+    input  logic                         job_ready,
+    output logic     [EVICT_INDEX_W-1:0] job_index,
+    output fab_dat_t                     job_header,
+    input  logic                         job_done_valid,
+    input  logic     [EVICT_INDEX_W-1:0] job_done_index,
+
+    output logic                     release_valid,
+    output logic [EVICT_INDEX_W-1:0] release_index
+);
+
+  localparam int PENDING_W = 2;
+
+  typedef enum logic [3:0] {
+    EV_FREE,
+    EV_SNOOP,
+    EV_WB_REQ,
+    EV_GO_WAIT,
+    EV_WB_DATA,
+    EV_WB_BUSY,
+    EV_CANCEL,
+    EV_CANCEL_BUSY,
+    EV_LEND,
+    EV_DONE
+  } evict_state_e;
+
+  typedef struct packed {
+    evict_state_e state;
+    line_addr_t addr;
+    presence_t send_mask;
+    presence_t sent_mask;
+    logic [PENDING_W-1:0] pending;
+    logic beat0;
+    logic dirty;
+    logic taken;  // data lent to a waiting snoop, nothing is written back
+    logic lend_open;  // the snoop still reads the buffer
+    node_t home_node;
+  } evict_entry_t;
+
+  evict_entry_t entry_q[EVICT_ENTRIES];
+  evict_entry_t entry_d[EVICT_ENTRIES];
+
+  function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
+    return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SELECTION
+  // ---------------------------------------------------------------------------
+  logic                     snoop_found;
+  logic [EVICT_INDEX_W-1:0] snoop_index;
+  logic [     SOCKET_W-1:0] snoop_remote;
+  logic                     req_found;
+  logic [EVICT_INDEX_W-1:0] req_index;
+  logic                     job_found;
+  logic                     done_found;
+  logic [EVICT_INDEX_W-1:0] done_index;
+
+  always_comb begin
+    free_found  = 1'b0;
+    free_index  = '0;
+    snoop_found = 1'b0;
+    snoop_index = '0;
+    req_found   = 1'b0;
+    req_index   = '0;
+    job_found   = 1'b0;
+    job_index   = '0;
+    done_found  = 1'b0;
+    done_index  = '0;
+    for (int v = EVICT_ENTRIES - 1; v >= 0; v--) begin
+      free_vec[v] = entry_q[v].state == EV_FREE;
+      active[v] = entry_q[v].state != EV_FREE;
+      addr[v] = entry_q[v].addr;
+      answered[v] = entry_q[v].state != EV_FREE && entry_q[v].state != EV_SNOOP;
+      lendable[v] = entry_q[v].dirty && !entry_q[v].taken &&
+                    (entry_q[v].state == EV_WB_REQ || entry_q[v].state == EV_GO_WAIT);
+      if (entry_q[v].state == EV_FREE) begin
+        free_found = 1'b1;
+        free_index = EVICT_INDEX_W'(v);
+      end
+      if (entry_q[v].state == EV_SNOOP && |entry_q[v].send_mask) begin
+        snoop_found = 1'b1;
+        snoop_index = EVICT_INDEX_W'(v);
+      end
+      if (entry_q[v].state == EV_WB_REQ && !entry_q[v].taken) begin
+        req_found = 1'b1;
+        req_index = EVICT_INDEX_W'(v);
+      end
+      if (entry_q[v].state == EV_WB_DATA || entry_q[v].state == EV_CANCEL) begin
+        job_found = 1'b1;
+        job_index = EVICT_INDEX_W'(v);
+      end
+      if (entry_q[v].state == EV_DONE) begin
+        done_found = 1'b1;
+        done_index = EVICT_INDEX_W'(v);
+      end
+    end
+  end
+
+  always_comb begin
+    snoop_remote = '0;
+    for (int j = PRESENCE_W - 1; j >= 0; j--) begin
+      if (entry_q[snoop_index].send_mask[j]) begin
+        snoop_remote = SOCKET_W'(j);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PORTS
+  // ---------------------------------------------------------------------------
+  // the tag space was decoded before the pool, only the index is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t rsp_tag;
+  tag_t data_tag;
+  tag_t go_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    snoop_valid   = snoop_found;
+    snoop.socket  = holder_socket(snoop_remote, socket_id);
+    snoop.vc      = VC_SNP;
+    snoop.op      = OP_W'(LSNP_INV);
+    snoop.addr    = entry_q[snoop_index].addr;
+    snoop.src_tag = '{space: TAG_EVICT, index: ENTRY_W'(snoop_index)};
+    snoop.dst_tag = '0;
+    snoop.state   = '0;
+    snoop.poison  = 1'b0;
+  end
+
+  assign rsp_tag = rsp.dst_tag;
+  assign data_tag = data.tag;
+  assign go_tag = tag_t'(go.tag);
+  assign rsp_ok   = rsp_valid && entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
+                    entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
+  assign data_ok  = data_valid && entry_q[data_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
+                    entry_q[data_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
+  assign go_ok    = go_valid && go.op == FRSP_WB_GO &&
+                    entry_q[go_tag.index[EVICT_INDEX_W-1:0]].state == EV_GO_WAIT;
+
+  always_comb begin
+    wb_req_valid      = req_found;
+    wb_req.op         = FREQ_WB;
+    wb_req.addr       = entry_q[req_index].addr;
+    wb_req.src        = NODE_BRIDGE;
+    wb_req.txn        = '{space: TAG_EVICT, index: ENTRY_W'(req_index)};
+    wb_req.self_snoop = 1'b0;
+  end
+
+  always_comb begin
+    job_valid           = job_found;
+    job_header          = '0;
+    job_header.op       = (entry_q[job_index].state == EV_CANCEL) ? FDAT_WB_CANCEL : FDAT_WB_DATA;
+    job_header.dst      = entry_q[job_index].home_node;
+    job_header.src      = NODE_BRIDGE;
+    job_header.tag      = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
+    job_header.home_tag = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
+    job_header.addr     = entry_q[job_index].addr;
+  end
+
+  assign release_valid = done_found;
+  assign release_index = done_index;
+
+  // ---------------------------------------------------------------------------
+  // ENTRY UPDATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+      logic [PENDING_W-1:0] pending;
+      entry_d[v] = entry_q[v];
+      pending = entry_q[v].pending;
+
+      unique case (entry_q[v].state)
+        EV_FREE: begin
+          if (create_valid && free_index == EVICT_INDEX_W'(v)) begin
+            entry_d[v]           = '0;
+            entry_d[v].state     = EV_SNOOP;
+            entry_d[v].addr      = create_addr;
+            entry_d[v].send_mask = create_entry.presence;
+          end
+        end
+
+        EV_SNOOP: begin
+          if (snoop_valid && snoop_ready && snoop_index == EVICT_INDEX_W'(v)) begin
+            entry_d[v].send_mask[snoop_remote] = 1'b0;
+            entry_d[v].sent_mask[snoop_remote] = 1'b1;
+            pending = pending + 1'b1;
+          end
+          if (rsp_ok && rsp_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
+            pending = pending - 1'b1;
+          end
+          if (data_ok && data_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
+            entry_d[v].beat0 = 1'b1;
+            if (data.beat) begin
+              pending = pending - 1'b1;
+              entry_d[v].dirty = data.meta != DMETA_POISON;
+            end
+          end
+          // holders behind a link that went down are not waited for
+          for (int j = 0; j < PRESENCE_W; j++) begin
+            if (!socket_usable[holder_socket(SOCKET_W'(j), socket_id)]) begin
+              entry_d[v].send_mask[j] = 1'b0;
+              if (entry_q[v].sent_mask[j]) begin
+                pending = '0;
+              end
+            end
+          end
+          entry_d[v].pending = pending;
+          if (entry_d[v].send_mask == '0 && pending == '0) begin
+            entry_d[v].state = entry_d[v].dirty ? EV_WB_REQ : EV_DONE;
+          end
+        end
+
+        EV_WB_REQ: begin
+          if (entry_q[v].taken) begin
+            entry_d[v].state = EV_LEND;
+          end else if (wb_req_valid && wb_req_ready && req_index == EVICT_INDEX_W'(v)) begin
+            entry_d[v].state = EV_GO_WAIT;
+          end
+        end
+
+        EV_GO_WAIT: begin
+          if (go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
+            entry_d[v].home_node = go.src;
+            entry_d[v].state = entry_q[v].taken ? EV_CANCEL : EV_WB_DATA;
+          end
+        end
+
+        EV_WB_DATA, EV_CANCEL: begin
+          if (job_ready && job_index == EVICT_INDEX_W'(v)) begin
+            entry_d[v].state = (entry_q[v].state == EV_CANCEL) ? EV_CANCEL_BUSY : EV_WB_BUSY;
+          end
+        end
+
+        EV_WB_BUSY, EV_CANCEL_BUSY: begin
+          if (job_done_valid && job_done_index == EVICT_INDEX_W'(v)) begin
+            entry_d[v].state = (entry_q[v].state == EV_CANCEL_BUSY) ? EV_LEND : EV_DONE;
+          end
+        end
+
+        EV_LEND: begin
+          if (!entry_q[v].lend_open) begin
+            entry_d[v].state = EV_DONE;
+          end
+        end
+
+        EV_DONE: begin
+          if (done_index == EVICT_INDEX_W'(v)) begin
+            entry_d[v].state = EV_FREE;
+          end
+        end
+
+        default: entry_d[v].state = EV_FREE;
+      endcase
+
+      if (take_valid && take_index == EVICT_INDEX_W'(v)) begin
+        entry_d[v].taken     = 1'b1;
+        entry_d[v].lend_open = 1'b1;
+      end
+      if (lend_done_valid && lend_done_index == EVICT_INDEX_W'(v)) begin
+        entry_d[v].lend_open = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+      if (!rst_n) begin
+        entry_q[v].state <= EV_FREE;
+      end else begin
+        entry_q[v] <= entry_d[v];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,323 @@
+// CompAck table: grants forwarded to a remote requester and waiting for its CompAck.
+module sfx_in_ack_table
+  import sfx_pkg::*;
+  import sfx_in_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [MAX_SOCKETS-1:0] socket_usable,
+
+    // ALLOCATION WHEN THE DATA STARTS
+    input  logic                          alloc_valid,
+    output logic                          alloc_ready,
+    output logic       [ ACK_INDEX_W-1:0] alloc_index,
+    input  line_addr_t                    alloc_addr,
+    input  socket_t                       alloc_socket,
+    input  logic       [    SOCKET_W-1:0] alloc_remote,       // requester as a remote index
+    input  logic                          alloc_link_ok,      // data sent to the requester
+    input  logic                          alloc_pinned,
+    input  logic       [FILTER_WAY_W-1:0] alloc_way,
+    input  presence_t                     alloc_presence,     // holders left by the self-snoop
+    input  logic                          alloc_owner_valid,
+    input  socket_t                       alloc_owner,
+    input  grant_e                        alloc_grant,
+    input  node_t                         alloc_home_node,
+    input  home_tag_t                     alloc_home_tag,
+
+    // LINE OWNERSHIP
+    input  logic                         move_valid,
+    input  logic       [ACK_INDEX_W-1:0] move_index,
+    input  logic                         move_has_next,
+    input  logic       [ IN_INDEX_W-1:0] move_next,
+    input  logic                         append_valid,
+    input  logic       [ACK_INDEX_W-1:0] append_index,
+    input  logic       [ IN_INDEX_W-1:0] append_next,
+    output logic       [ACK_ENTRIES-1:0] cam_valid,
+    output logic       [ACK_ENTRIES-1:0] cam_has_next,
+    output logic       [ IN_INDEX_W-1:0] cam_next       [ACK_ENTRIES],
+    output line_addr_t                   cam_addr       [ACK_ENTRIES],
+    output logic                         retire_valid,
+    output logic       [ACK_INDEX_W-1:0] retire_index,
+    output logic                         retire_has_next,
+    output logic       [ IN_INDEX_W-1:0] retire_next,
+
+    // COMPACK FROM THE LINK
+    input  logic      ack_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  link_msg_t ack,        // socket and address only
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      ack_ok,
+
+    // FILTER WRITE
+    output logic                             write_valid,
+    input  logic                             write_ready,
+    output line_addr_t                       write_addr,
+    output logic          [FILTER_WAY_W-1:0] write_way,
+    output filter_entry_t                    write_entry,
+    output logic          [       PIN_W-1:0] write_pin,
+
+    // COMPACK TO THE HOME AGENT
+    output logic     rsp_valid,
+    input  logic     rsp_ready,
+    output fab_rsp_t rsp
+);
+
+  typedef enum logic [2:0] {
+    AK_FREE,
+    AK_WAIT_MOVE,  // data under way, the request entry still owns the line
+    AK_WAIT_ACK,
+    AK_WRITE,
+    AK_SEND,
+    AK_DONE
+  } ack_state_e;
+
+  typedef struct packed {
+    ack_state_e state;
+    line_addr_t addr;
+    socket_t socket;
+    logic [SOCKET_W-1:0] remote;
+    logic link_ok;
+    logic ack_seen;
+    logic pinned;
+    logic [FILTER_WAY_W-1:0] way;
+    presence_t presence;
+    logic owner_valid;
+    socket_t owner;
+    grant_e grant;
+    node_t home_node;
+    home_tag_t home_tag;
+    logic in_cam;
+    logic has_next;
+    logic [IN_INDEX_W-1:0] next;
+  } ack_entry_t;
+
+  ack_entry_t                   entry_q     [ACK_ENTRIES];
+  ack_entry_t                   entry_d     [ACK_ENTRIES];
+
+  // ---------------------------------------------------------------------------
+  // SELECTION
+  // ---------------------------------------------------------------------------
+  logic                         free_found;
+  logic                         write_found;
+  logic       [ACK_INDEX_W-1:0] write_index;
+  logic                         send_found;
+  logic       [ACK_INDEX_W-1:0] send_index;
+  logic                         done_found;
+  logic       [ACK_INDEX_W-1:0] done_index;
+  logic                         match_found;
+  logic       [ACK_INDEX_W-1:0] match_index;
+
+  always_comb begin
+    free_found  = 1'b0;
+    alloc_index = '0;
+    done_found  = 1'b0;
+    done_index  = '0;
+    match_found = 1'b0;
+    match_index = '0;
+    for (int k = ACK_ENTRIES - 1; k >= 0; k--) begin
+      if (entry_q[k].state == AK_FREE) begin
+        free_found  = 1'b1;
+        alloc_index = ACK_INDEX_W'(k);
+      end
+      if (entry_q[k].state == AK_DONE) begin
+        done_found = 1'b1;
+        done_index = ACK_INDEX_W'(k);
+      end
+      if ((entry_q[k].state == AK_WAIT_MOVE || entry_q[k].state == AK_WAIT_ACK) &&
+          !entry_q[k].ack_seen && entry_q[k].link_ok &&
+          entry_q[k].addr == ack.addr && entry_q[k].socket == ack.socket) begin
+        match_found = 1'b1;
+        match_index = ACK_INDEX_W'(k);
+      end
+    end
+  end
+
+  // The table ports rotate, so that no grant waits forever for its turn.
+  logic [ACK_INDEX_W-1:0] write_pointer_q;
+  logic [ACK_INDEX_W-1:0] send_pointer_q;
+
+  always_comb begin
+    write_found = 1'b0;
+    write_index = '0;
+    send_found  = 1'b0;
+    send_index  = '0;
+    for (int n = ACK_ENTRIES - 1; n >= 0; n--) begin
+      logic [ACK_INDEX_W-1:0] k;
+      k = write_pointer_q + ACK_INDEX_W'(n);
+      if (entry_q[k].state == AK_WRITE && entry_q[k].pinned) begin
+        write_found = 1'b1;
+        write_index = k;
+      end
+      k = send_pointer_q + ACK_INDEX_W'(n);
+      if (entry_q[k].state == AK_SEND) begin
+        send_found = 1'b1;
+        send_index = k;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_pointer_q <= '0;
+      send_pointer_q  <= '0;
+    end else begin
+      if (write_valid && write_ready) begin
+        write_pointer_q <= write_index + 1'b1;
+      end
+      if (rsp_valid && rsp_ready) begin
+        send_pointer_q <= send_index + 1'b1;
+      end
+    end
+  end
+
+  assign alloc_ready = rst_n && free_found;
+  assign ack_ok      = ack_valid && match_found;
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  // a selected entry is read field by field, so some bits stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  ack_entry_t write_sel;
+  ack_entry_t send_sel;
+  ack_entry_t done_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  presence_t  requester_bit;
+  logic       requester_holds;
+
+  assign write_sel = entry_q[write_index];
+  assign send_sel = entry_q[send_index];
+  assign done_sel = entry_q[done_index];
+
+  // An error grant or a requester that was never sent the data adds no holder.
+  assign requester_holds = write_sel.link_ok && write_sel.grant != GRANT_ERR;
+  assign requester_bit = requester_holds ? presence_t'(1) << write_sel.remote : '0;
+
+  always_comb begin
+    write_valid             = write_found;
+    write_addr              = write_sel.addr;
+    write_way               = write_sel.way;
+    write_pin               = PIN_W'(PIN_ACK_BASE) + PIN_W'(write_index);
+    write_entry.tag         = write_sel.addr[LINE_W-1:FILTER_SET_W];
+    write_entry.presence    = write_sel.presence | requester_bit;
+    write_entry.valid       = |(write_sel.presence | requester_bit);
+    write_entry.owner_valid = write_sel.owner_valid;
+    write_entry.owner       = write_sel.owner;
+    if (requester_holds && (write_sel.grant == GRANT_E || write_sel.grant == GRANT_M)) begin
+      write_entry.owner_valid = 1'b1;
+      write_entry.owner       = write_sel.remote;
+    end
+    write_entry.nru = 1'b1;
+  end
+
+  always_comb begin
+    rsp_valid = send_found;
+    rsp.op    = FRSP_COMP_ACK;
+    rsp.dst   = send_sel.home_node;
+    rsp.src   = NODE_BRIDGE;
+    rsp.tag   = send_sel.home_tag;
+    rsp.addr  = send_sel.addr;
+  end
+
+  assign retire_valid    = done_found;
+  assign retire_index    = done_index;
+  assign retire_has_next = done_sel.in_cam && done_sel.has_next;
+  assign retire_next     = done_sel.next;
+
+  for (genvar k = 0; k < ACK_ENTRIES; k++) begin : g_cam
+    assign cam_valid[k]    = entry_q[k].in_cam;
+    assign cam_has_next[k] = entry_q[k].has_next;
+    assign cam_next[k]     = entry_q[k].next;
+    assign cam_addr[k]     = entry_q[k].addr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRY UPDATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int k = 0; k < ACK_ENTRIES; k++) begin
+      entry_d[k] = entry_q[k];
+      unique case (entry_q[k].state)
+        AK_FREE: begin
+          if (alloc_valid && alloc_ready && alloc_index == ACK_INDEX_W'(k)) begin
+            entry_d[k].state       = AK_WAIT_MOVE;
+            entry_d[k].addr        = alloc_addr;
+            entry_d[k].socket      = alloc_socket;
+            entry_d[k].remote      = alloc_remote;
+            entry_d[k].link_ok     = alloc_link_ok;
+            entry_d[k].ack_seen    = 1'b0;
+            entry_d[k].pinned      = alloc_pinned;
+            entry_d[k].way         = alloc_way;
+            entry_d[k].presence    = alloc_presence;
+            entry_d[k].owner_valid = alloc_owner_valid;
+            entry_d[k].owner       = alloc_owner;
+            entry_d[k].grant       = alloc_grant;
+            entry_d[k].home_node   = alloc_home_node;
+            entry_d[k].home_tag    = alloc_home_tag;
+            entry_d[k].in_cam      = 1'b0;
+            entry_d[k].has_next    = 1'b0;
+            entry_d[k].next        = '0;
+          end
+        end
+        AK_WAIT_MOVE: begin
+          if (ack_ok && match_index == ACK_INDEX_W'(k)) begin
+            entry_d[k].ack_seen = 1'b1;
+          end
+          if (move_valid && move_index == ACK_INDEX_W'(k)) begin
+            entry_d[k].in_cam = 1'b1;
+            entry_d[k].has_next = move_has_next;
+            entry_d[k].next = move_next;
+            entry_d[k].state    = (entry_q[k].ack_seen || !entry_q[k].link_ok ||
+                                   (ack_ok && match_index == ACK_INDEX_W'(k))) ?
+                                  AK_WRITE : AK_WAIT_ACK;
+          end
+        end
+        AK_WAIT_ACK: begin
+          if ((ack_ok && match_index == ACK_INDEX_W'(k)) || !socket_usable[entry_q[k].socket]) begin
+            entry_d[k].state = AK_WRITE;
+          end
+          if (!socket_usable[entry_q[k].socket]) begin
+            entry_d[k].link_ok = 1'b0;
+          end
+        end
+        AK_WRITE: begin
+          if (!entry_q[k].pinned) begin
+            entry_d[k].state = AK_SEND;
+          end else if (write_valid && write_ready && write_index == ACK_INDEX_W'(k)) begin
+            entry_d[k].state = AK_SEND;
+          end
+        end
+        AK_SEND: begin
+          if (rsp_valid && rsp_ready && send_index == ACK_INDEX_W'(k)) begin
+            entry_d[k].state = AK_DONE;
+          end
+        end
+        AK_DONE: begin
+          if (done_index == ACK_INDEX_W'(k)) begin
+            entry_d[k].state  = AK_FREE;
+            entry_d[k].in_cam = 1'b0;
+          end
+        end
+        default: entry_d[k].state = AK_FREE;
+      endcase
+
+      // a request joining the tail, possibly in the cycle of the move
+      if (append_valid && append_index == ACK_INDEX_W'(k)) begin
+        entry_d[k].has_next = 1'b1;
+        entry_d[k].next     = append_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < ACK_ENTRIES; k++) begin
+      if (!rst_n) begin
+        entry_q[k].state  <= AK_FREE;
+        entry_q[k].in_cam <= 1'b0;
+      end else begin
+        entry_q[k] <= entry_d[k];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// CompAcks to the home agents: from the CompAck table, and for unmatched data while isolated.
+module sfx_in_home_ack
+  import sfx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic isolated,
+
+    // UNMATCHED HOME DATA
+    input logic unmatched,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fab_dat_t data,  // header only
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // COMPACK TABLE
+    input  logic     ack_rsp_valid,
+    output logic     ack_rsp_ready,
+    input  fab_rsp_t ack_rsp,
+
+    sfx_stream_if.src fab_rsp_out
+);
+
+  localparam int SINK_DEPTH = 4;
+
+  typedef struct packed {
+    node_t dst;
+    home_tag_t tag;
+    line_addr_t addr;
+  } sink_t;
+
+  // While isolated, home data that matches no entry still gets its CompAck so
+  // that the home agent unlocks the line. Data beyond the queue depth is
+  // dropped, which the home agent's own reset handling covers.
+  logic  sink_push;
+  sink_t sink_head;
+  logic  sink_empty;
+  logic  sink_full;
+
+  assign sink_push = unmatched && isolated && data.op == FDAT_DATA && !data.beat && !sink_full;
+
+  // queue status outputs that are not needed here stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  sfx_in_fifo #(
+      .T    (sink_t),
+      .DEPTH(SINK_DEPTH)
+  ) u_sink_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (sink_push),
+      .push_data('{dst: data.src, tag: data.home_tag, addr: data.addr}),
+      .pop      (!sink_empty && fab_rsp_out.ready),
+      .head     (sink_head),
+      .empty    (sink_empty),
+      .full     (sink_full),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    fab_rsp_out.valid = !sink_empty || ack_rsp_valid;
+    fab_rsp_out.data  = ack_rsp;
+    if (!sink_empty) begin
+      fab_rsp_out.data.op   = FRSP_COMP_ACK;
+      fab_rsp_out.data.dst  = sink_head.dst;
+      fab_rsp_out.data.src  = NODE_BRIDGE;
+      fab_rsp_out.data.tag  = sink_head.tag;
+      fab_rsp_out.data.addr = sink_head.addr;
+    end
+  end
+
+  assign ack_rsp_ready = sink_empty && fab_rsp_out.ready;
+
+endmodule

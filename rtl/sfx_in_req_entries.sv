@@ -1,0 +1,571 @@
+// Inbound request entries: state, wake lists and the gated entry flops.
+module sfx_in_req_entries
+  import sfx_pkg::*;
+  import sfx_in_pkg::*;
+#(
+    parameter int SOCKETS = 2
+) (
+    // free-running clock, sampled only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                      clk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      rst_n,
+    input  socket_t                   socket_id,
+    input  logic    [MAX_SOCKETS-1:0] socket_usable,
+    output logic    [     GROUPS-1:0] group_req,
+    input  logic    [     GROUPS-1:0] group_clk,
+
+    // CONTENTS AND SELECTIONS
+    output req_entry_t                  entry_q     [IN_ENTRIES],
+    output logic       [IN_ENTRIES-1:0] cam_valid,
+    output logic       [IN_ENTRIES-1:0] cam_has_next,
+    output logic       [IN_INDEX_W-1:0] cam_next    [IN_ENTRIES],
+    output line_addr_t                  cam_addr    [IN_ENTRIES],
+    output logic       [IN_ENTRIES-1:0] parked,
+    output logic       [  IN_INDEX_W:0] free_sel,
+    output logic       [  IN_INDEX_W:0] search_sel,
+    output logic       [  IN_INDEX_W:0] fab_req_sel,
+    output logic       [  IN_INDEX_W:0] link_rsp_sel,
+    output logic       [  IN_INDEX_W:0] send_sel,
+    output logic       [  IN_INDEX_W:0] fab_job_sel,
+    output logic       [  IN_INDEX_W:0] write_sel,
+    output logic       [  IN_INDEX_W:0] check_sel,
+
+    // ALLOCATION
+    input logic alloc_valid,
+    input logic [IN_INDEX_W-1:0] alloc_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input link_msg_t alloc_msg,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic alloc_not_home,
+    input logic alloc_park,
+    input logic alloc_tail_is_ack,
+    input logic [IN_INDEX_W-1:0] alloc_tail_index,
+    input logic alloc_xs_busy,
+    input logic alloc_xs_released,
+    input tag_t alloc_xs_tag,
+
+    // RETIREMENT AND WAKE
+    output logic [MAX_SOCKETS-1:0] req_credit_return,
+    output logic                   req_retire_valid,
+    output logic [ IN_INDEX_W-1:0] req_retire_index,
+    input  logic                   ack_retire_valid,
+    input  logic                   ack_retire_has_next,
+    input  logic [ IN_INDEX_W-1:0] ack_retire_next,
+
+    // EXPORT SEARCH
+    input logic                  recheck_issue,
+    input logic                  recheck_wait_q,
+    input logic [IN_INDEX_W-1:0] recheck_index_q,
+    input logic                  xs_rsp_valid,
+    input logic                  xs_rsp_hit,
+    input tag_t                  xs_rsp_tag,
+    input logic                  release_valid,
+    input tag_t                  release_tag,
+
+    // PORT HANDSHAKES
+    input logic                         req_link_rsp,
+    input logic                         link_rsp_ready,
+    input logic                         fab_req_ready,
+    input logic                         fab_job_ready,
+    input logic                         fab_done_valid,
+    input logic       [ IN_INDEX_W-1:0] fab_done_index,
+    input logic                         send_accept,
+    input logic                         send_usable,
+    input logic       [ACK_INDEX_W-1:0] ack_alloc_index,
+    input logic                         link_done_valid,
+    input in_buffer_e                   link_done_buffer,
+    input logic       [ IN_INDEX_W-1:0] link_done_index,
+    input logic                         move_valid,
+    input logic       [ IN_INDEX_W-1:0] move_req_index,
+
+    // FILTER
+    input logic                             filter_accept,
+    input logic                             filter_is_write,
+    input logic          [  IN_INDEX_W-1:0] filter_index,
+    input logic                             filter_rsp_mine,
+    input logic          [  IN_INDEX_W-1:0] filter_rsp_index,
+    input logic                             filter_rsp_hit,
+    input logic                             filter_rsp_evicting,
+    input logic          [FILTER_WAY_W-1:0] filter_rsp_way,
+    input filter_entry_t                    filter_rsp_entry,
+
+    // INBOUND MESSAGES
+    input logic link_write_ok,
+    input logic link_write_snoop,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tag_t link_write_tag,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input link_dat_t link_write,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic link_cancel_ok,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tag_t link_rsp_tag,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic fab_write_mine,
+    input logic fab_write_pop,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tag_t fab_write_tag,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fab_dat_t fab_write,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic fab_rsp_mine,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tag_t fab_rsp_tag,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fab_rsp_t fab_rsp,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic done_ok,
+    input logic [IN_INDEX_W-1:0] done_index,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input self_snoop_done_t done_data,  // decoded by the tracker, some fields unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic snoop_report_push,
+    output self_snoop_data_t snoop_report
+);
+
+  // ---------------------------------------------------------------------------
+  // STATE CLASSES AND SELECTION
+  // ---------------------------------------------------------------------------
+  function automatic logic [IN_INDEX_W:0] lowest(logic [IN_ENTRIES-1:0] vec);
+    logic [IN_INDEX_W:0] result;
+    result = '0;
+    for (int i = IN_ENTRIES - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        result = {1'b1, IN_INDEX_W'(i)};
+      end
+    end
+    return result;
+  endfunction
+
+  logic [IN_ENTRIES-1:0] want_search;
+  logic [IN_ENTRIES-1:0] want_fab_req;
+  logic [IN_ENTRIES-1:0] want_link_rsp;
+  logic [IN_ENTRIES-1:0] want_send;
+  logic [IN_ENTRIES-1:0] want_fab_job;
+  logic [IN_ENTRIES-1:0] want_filter_write;
+  logic [IN_ENTRIES-1:0] want_filter_check;
+  logic [IN_ENTRIES-1:0] is_done;
+
+  logic [IN_ENTRIES-1:0] is_free;
+
+  always_comb begin
+    for (int i = 0; i < IN_ENTRIES; i++) begin
+      req_state_e st;
+      logic usable;
+      st = entry_q[i].state;
+      usable = socket_usable[entry_q[i].socket];
+      is_free[i] = st == RQ_FREE;
+      want_search[i] = st == RQ_XS_SEARCH || st == RQ_WB_SEARCH;
+      want_fab_req[i] = st == RQ_RD_ISSUE || st == RQ_WB_REQ;
+      want_link_rsp[i]     = usable && (st == RQ_ERR_RSP || st == RQ_RD_ERR_RSP ||
+                                        st == RQ_WB_PULL || st == RQ_WB_COMP);
+      want_send[i] = st == RQ_RD_SEND;
+      want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
+      want_filter_write[i] = (st == RQ_RD_MOVE) ||
+                             (entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_RELEASE ||
+                                                    st == RQ_WB_WRITE || st == RQ_WB_CANCEL_WRITE));
+      want_filter_check[i] = st == RQ_WB_CHECK || st == RQ_WB_RECHECK;
+      is_done[i] = st == RQ_DONE;
+      cam_valid[i] = entry_q[i].in_cam;
+      cam_has_next[i] = entry_q[i].has_next;
+      cam_next[i] = entry_q[i].next;
+      parked[i] = st == RQ_PARK;
+      cam_addr[i] = entry_q[i].addr;
+    end
+  end
+
+  logic [IN_INDEX_W:0] done_sel;
+
+  // Allocation and retirement take the lowest entry, so light load keeps the
+  // upper groups gated. The ports rotate, so that no entry waits forever.
+  function automatic logic [IN_INDEX_W:0] rotate(logic [IN_ENTRIES-1:0] vec,
+                                                 logic [IN_INDEX_W-1:0] pointer);
+    logic [IN_ENTRIES-1:0] upper;
+    upper = vec & ~((IN_ENTRIES'(1) << pointer) - 1'b1);
+    return (|upper) ? lowest(upper) : lowest(vec);
+  endfunction
+
+  typedef enum int {
+    PORT_SEARCH,
+    PORT_FAB_REQ,
+    PORT_LINK_RSP,
+    PORT_SEND,
+    PORT_FAB_JOB,
+    PORT_WRITE,
+    PORT_CHECK,
+    PORTS
+  } port_e;
+
+  logic [IN_INDEX_W-1:0] pointer_q    [PORTS];
+  logic [     PORTS-1:0] granted;
+  logic [IN_INDEX_W-1:0] granted_index[PORTS];
+
+  assign free_sel     = lowest(is_free);
+  assign search_sel   = rotate(want_search, pointer_q[PORT_SEARCH]);
+  assign fab_req_sel  = rotate(want_fab_req, pointer_q[PORT_FAB_REQ]);
+  assign link_rsp_sel = rotate(want_link_rsp, pointer_q[PORT_LINK_RSP]);
+  assign send_sel     = rotate(want_send, pointer_q[PORT_SEND]);
+  assign fab_job_sel  = rotate(want_fab_job, pointer_q[PORT_FAB_JOB]);
+  assign write_sel    = rotate(want_filter_write, pointer_q[PORT_WRITE]);
+  assign check_sel    = rotate(want_filter_check, pointer_q[PORT_CHECK]);
+  assign done_sel     = lowest(is_done);
+
+  always_comb begin
+    granted[PORT_SEARCH]         = recheck_issue;
+    granted_index[PORT_SEARCH]   = search_sel[IN_INDEX_W-1:0];
+    granted[PORT_FAB_REQ]        = fab_req_sel[IN_INDEX_W] && fab_req_ready;
+    granted_index[PORT_FAB_REQ]  = fab_req_sel[IN_INDEX_W-1:0];
+    granted[PORT_LINK_RSP]       = req_link_rsp && link_rsp_ready;
+    granted_index[PORT_LINK_RSP] = link_rsp_sel[IN_INDEX_W-1:0];
+    granted[PORT_SEND]           = send_accept;
+    granted_index[PORT_SEND]     = send_sel[IN_INDEX_W-1:0];
+    granted[PORT_FAB_JOB]        = fab_job_sel[IN_INDEX_W] && fab_job_ready;
+    granted_index[PORT_FAB_JOB]  = fab_job_sel[IN_INDEX_W-1:0];
+    granted[PORT_WRITE]          = filter_accept && filter_is_write;
+    granted_index[PORT_WRITE]    = filter_index;
+    granted[PORT_CHECK]          = filter_accept && !filter_is_write;
+    granted_index[PORT_CHECK]    = filter_index;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (!rst_n) begin
+        pointer_q[p] <= '0;
+      end else if (granted[p]) begin
+        pointer_q[p] <= granted_index[p] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REQUEST ENTRY UPDATE
+  // ---------------------------------------------------------------------------
+  logic       [IN_ENTRIES-1:0] wake_vec;
+  // a selected entry is read field by field
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_entry_t                  done_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  req_entry_t                  entry_d    [IN_ENTRIES];
+  logic       [IN_ENTRIES-1:0] touch;
+
+  assign done_entry       = entry_q[done_sel[IN_INDEX_W-1:0]];
+  assign req_retire_valid = done_sel[IN_INDEX_W] && done_entry.in_cam;
+  assign req_retire_index = done_sel[IN_INDEX_W-1:0];
+
+  always_comb begin
+    wake_vec = '0;
+    if (done_sel[IN_INDEX_W] && done_entry.in_cam && done_entry.has_next) begin
+      wake_vec[done_entry.next] = 1'b1;
+    end
+    if (ack_retire_valid && ack_retire_has_next) begin
+      wake_vec[ack_retire_next] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    req_credit_return = '0;
+    if (done_sel[IN_INDEX_W]) begin
+      req_credit_return[done_entry.socket] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    snoop_report_push = 1'b0;
+    snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
+    for (int i = 0; i < IN_ENTRIES; i++) begin
+      logic field_touch;
+      field_touch = 1'b0;
+      entry_d[i]  = entry_q[i];
+
+      unique case (entry_q[i].state)
+        RQ_FREE: begin
+          if (alloc_valid && alloc_index == IN_INDEX_W'(i)) begin
+            entry_d[i]         = '0;
+            entry_d[i].socket  = alloc_msg.socket;
+            entry_d[i].remote  = remote_index(alloc_msg.socket, socket_id, SOCKETS);
+            entry_d[i].wb      = alloc_msg.op == OP_W'(LREQ_WB);
+            entry_d[i].own     = alloc_msg.op == OP_W'(LREQ_RD_OWN);
+            entry_d[i].addr    = alloc_msg.addr;
+            entry_d[i].src_tag = alloc_msg.src_tag;
+            entry_d[i].in_cam  = !alloc_not_home;
+            entry_d[i].xs_tag  = alloc_xs_tag;
+            if (alloc_not_home) begin
+              entry_d[i].state = RQ_ERR_RSP;
+            end else if (alloc_park) begin
+              entry_d[i].state = RQ_PARK;
+            end else if (alloc_xs_busy) begin
+              entry_d[i].state = alloc_xs_released ? RQ_XS_SEARCH : RQ_XS_PARK;
+            end else begin
+              entry_d[i].state = (alloc_msg.op == OP_W'(LREQ_WB)) ? RQ_WB_CHECK : RQ_RD_ISSUE;
+            end
+            field_touch = 1'b1;
+          end
+        end
+
+        RQ_PARK: begin
+          if (wake_vec[i]) begin
+            entry_d[i].state = RQ_XS_SEARCH;
+          end
+        end
+
+        RQ_XS_SEARCH: begin
+          if (recheck_issue && search_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            entry_d[i].state = RQ_XS_WAIT;
+          end
+        end
+
+        RQ_XS_WAIT, RQ_WB_SEARCH_WAIT: begin
+          if (recheck_wait_q && recheck_index_q == IN_INDEX_W'(i)) begin
+            if (xs_rsp_valid && xs_rsp_hit) begin
+              entry_d[i].xs_tag = xs_rsp_tag;
+              entry_d[i].state  = (release_valid &&
+                                   release_tag == xs_rsp_tag) ?
+                                  RQ_XS_SEARCH : RQ_XS_PARK;
+            end else begin
+              entry_d[i].state = entry_q[i].wb ? RQ_WB_CHECK : RQ_RD_ISSUE;
+            end
+          end
+        end
+
+        RQ_XS_PARK: begin
+          if (release_valid && release_tag == entry_q[i].xs_tag) begin
+            entry_d[i].state = RQ_XS_SEARCH;
+          end
+        end
+
+        RQ_ERR_RSP, RQ_RD_ERR_RSP, RQ_WB_COMP: begin
+          if (!socket_usable[entry_q[i].socket]) begin
+            entry_d[i].state = (entry_q[i].state == RQ_RD_ERR_RSP) ? RQ_RD_ERR_RELEASE : RQ_DONE;
+          end else if (req_link_rsp && link_rsp_ready &&
+                       link_rsp_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            entry_d[i].state = (entry_q[i].state == RQ_RD_ERR_RSP) ? RQ_RD_ERR_RELEASE : RQ_DONE;
+          end
+        end
+
+        RQ_RD_ISSUE, RQ_WB_REQ: begin
+          if (fab_req_ready && fab_req_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            entry_d[i].state = (entry_q[i].state == RQ_RD_ISSUE) ? RQ_RD_WAIT : RQ_WB_GO_WAIT;
+          end
+        end
+
+        RQ_RD_WAIT: begin
+          // self-snoop data from remote holders
+          if (link_write_ok && link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
+            entry_d[i].snoop_beat0 = !link_write.beat;
+            field_touch = 1'b1;
+            if (link_write.beat) begin
+              snoop_report_push = 1'b1;
+            end
+          end
+          // self-snoop finished
+          if (done_ok && done_index == IN_INDEX_W'(i)) begin
+            entry_d[i].done_seen      = 1'b1;
+            entry_d[i].pinned         = done_data.pinned;
+            entry_d[i].way            = done_data.way;
+            entry_d[i].presence       = done_data.presence;
+            entry_d[i].owner_valid    = done_data.owner_valid;
+            entry_d[i].owner          = done_data.owner;
+            entry_d[i].snoop_state    = done_data.snoop_state;
+            entry_d[i].snoop_home     = done_data.home_node;
+            entry_d[i].snoop_home_tag = done_data.home_tag;
+            field_touch               = 1'b1;
+            if (done_data.forward_data) begin
+              entry_d[i].state = RQ_RD_FWD;
+            end
+          end
+          // home data
+          if (fab_write_mine && fab_write_pop && fab_write_tag.index == IN_INDEX_W'(i)) begin
+            entry_d[i].data_beat0 = 1'b1;
+            entry_d[i].grant      = grant_e'(fab_write.poison ? GRANT_ERR : fab_write.state);
+            entry_d[i].home_node  = fab_write.src;
+            entry_d[i].home_tag   = fab_write.home_tag;
+            field_touch           = 1'b1;
+            if (entry_q[i].data_beat0) begin
+              entry_d[i].data_seen = 1'b1;
+            end
+          end
+          if (entry_q[i].done_seen && entry_q[i].data_seen) begin
+            entry_d[i].state = RQ_RD_SEND;
+          end
+          if (fab_rsp_mine && fab_rsp_tag.index == IN_INDEX_W'(i)) begin
+            entry_d[i].state = RQ_RD_ERR_RSP;
+          end
+        end
+
+        RQ_RD_FWD, RQ_WB_SEND, RQ_WB_CANCEL_SEND: begin
+          if (fab_job_ready && fab_job_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            unique case (entry_q[i].state)
+              RQ_RD_FWD:  entry_d[i].state = RQ_RD_FWD_BUSY;
+              RQ_WB_SEND: entry_d[i].state = RQ_WB_SEND_BUSY;
+              default:    entry_d[i].state = RQ_WB_CANCEL_BUSY;
+            endcase
+          end
+        end
+
+        RQ_RD_FWD_BUSY, RQ_WB_SEND_BUSY, RQ_WB_CANCEL_BUSY: begin
+          if (fab_done_valid && fab_done_index == IN_INDEX_W'(i)) begin
+            unique case (entry_q[i].state)
+              RQ_RD_FWD_BUSY:  entry_d[i].state = RQ_RD_WAIT;
+              RQ_WB_SEND_BUSY: entry_d[i].state = RQ_WB_WRITE;
+              default:         entry_d[i].state = RQ_WB_COMP;
+            endcase
+          end
+        end
+
+        RQ_RD_SEND: begin
+          if (send_accept && send_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            entry_d[i].ack_index = ack_alloc_index;
+            entry_d[i].state     = send_usable ? RQ_RD_SEND_BUSY : RQ_RD_MOVE;
+          end
+        end
+
+        RQ_RD_SEND_BUSY: begin
+          if (link_done_valid && link_done_buffer == BUF_REQ &&
+              link_done_index == IN_INDEX_W'(i)) begin
+            entry_d[i].state = RQ_RD_MOVE;
+          end
+        end
+
+        RQ_RD_MOVE: begin
+          if (move_valid && move_req_index == IN_INDEX_W'(i)) begin
+            entry_d[i].state  = RQ_DONE;
+            entry_d[i].in_cam = 1'b0;
+          end
+        end
+
+        RQ_RD_ERR_RELEASE, RQ_WB_RELEASE, RQ_WB_WRITE, RQ_WB_CANCEL_WRITE: begin
+          if (!entry_q[i].pinned ||
+              (filter_accept && filter_is_write && filter_index == IN_INDEX_W'(i))) begin
+            unique case (entry_q[i].state)
+              RQ_WB_CANCEL_WRITE: entry_d[i].state = RQ_WB_CANCEL_SEND;
+              RQ_RD_ERR_RELEASE:  entry_d[i].state = RQ_DONE;
+              default:            entry_d[i].state = RQ_WB_COMP;
+            endcase
+            entry_d[i].pinned = 1'b0;
+          end
+        end
+
+        RQ_WB_CHECK, RQ_WB_RECHECK: begin
+          if (filter_accept && !filter_is_write && filter_index == IN_INDEX_W'(i)) begin
+            entry_d[i].state = (entry_q[i].state == RQ_WB_CHECK) ? RQ_WB_CHECK_WAIT :
+                               RQ_WB_RECHECK_WAIT;
+          end
+        end
+
+        RQ_WB_CHECK_WAIT: begin
+          if (filter_rsp_mine && filter_rsp_index == IN_INDEX_W'(i)) begin
+            entry_d[i].pinned      = filter_rsp_hit;
+            entry_d[i].way         = filter_rsp_way;
+            entry_d[i].check_entry = filter_rsp_entry;
+            if (filter_rsp_evicting && !filter_rsp_hit) begin
+              entry_d[i].state = RQ_WB_SEARCH;
+            end else if (filter_rsp_hit && filter_rsp_entry.owner_valid &&
+                         filter_rsp_entry.owner == entry_q[i].remote) begin
+              entry_d[i].state = RQ_WB_REQ;
+            end else begin
+              entry_d[i].state = filter_rsp_hit ? RQ_WB_RELEASE : RQ_WB_COMP;
+            end
+          end
+        end
+
+        RQ_WB_SEARCH: begin
+          if (recheck_issue && search_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            entry_d[i].state = RQ_WB_SEARCH_WAIT;
+          end
+        end
+
+        RQ_WB_GO_WAIT: begin
+          if (fab_rsp_mine && fab_rsp_tag.index == IN_INDEX_W'(i)) begin
+            entry_d[i].home_node = fab_rsp.src;
+            entry_d[i].state = (fab_rsp.op == FRSP_WB_GO) ? RQ_WB_PULL : RQ_WB_RELEASE;
+          end
+        end
+
+        RQ_WB_PULL: begin
+          if (!socket_usable[entry_q[i].socket]) begin
+            entry_d[i].state = RQ_WB_RECHECK;
+          end else if (req_link_rsp && link_rsp_ready &&
+                       link_rsp_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            entry_d[i].state = RQ_WB_DATA_WAIT;
+          end
+        end
+
+        RQ_WB_DATA_WAIT: begin
+          if (link_write_ok && !link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
+            entry_d[i].wb_beat0 = 1'b1;
+            field_touch = 1'b1;
+            if (link_write.beat) begin
+              entry_d[i].state = RQ_WB_SEND;
+            end
+          end else if (link_cancel_ok && link_rsp_tag.index == IN_INDEX_W'(i)) begin
+            entry_d[i].state = RQ_WB_RECHECK;
+          end else if (!socket_usable[entry_q[i].socket]) begin
+            entry_d[i].state = RQ_WB_RECHECK;
+          end
+        end
+
+        RQ_WB_RECHECK_WAIT: begin
+          if (filter_rsp_mine && filter_rsp_index == IN_INDEX_W'(i)) begin
+            entry_d[i].state  = RQ_WB_CANCEL_WRITE;
+            entry_d[i].pinned = 1'b1;
+            if (filter_rsp_hit) begin
+              entry_d[i].way         = filter_rsp_way;
+              entry_d[i].check_entry = filter_rsp_entry;
+            end else begin
+              entry_d[i].check_entry.valid = 1'b0;
+            end
+          end
+        end
+
+        RQ_DONE: begin
+          if (done_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+            entry_d[i].state  = RQ_FREE;
+            entry_d[i].in_cam = 1'b0;
+          end
+        end
+
+        default: ;
+      endcase
+
+      // a later request for the line joins behind this entry
+      if (alloc_valid && alloc_park && !alloc_tail_is_ack &&
+          alloc_tail_index == IN_INDEX_W'(i)) begin
+        entry_d[i].has_next = 1'b1;
+        entry_d[i].next     = alloc_index;
+        field_touch         = 1'b1;
+      end
+
+      touch[i] = field_touch || entry_d[i].state != entry_q[i].state;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // GATED ENTRY FLOPS
+  // ---------------------------------------------------------------------------
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    req_entry_t group_q[GROUP_SIZE];
+
+    assign group_req[g] = !rst_n || |touch[g*GROUP_SIZE+:GROUP_SIZE];
+
+    always_ff @(posedge group_clk[g]) begin
+      for (int j = 0; j < GROUP_SIZE; j++) begin
+        if (!rst_n) begin
+          group_q[j].state    <= RQ_FREE;
+          group_q[j].in_cam   <= 1'b0;
+          group_q[j].has_next <= 1'b0;
+        end else if (touch[g*GROUP_SIZE+j]) begin
+          group_q[j] <= entry_d[g*GROUP_SIZE+j];
+        end
+      end
+    end
+
+    for (genvar j = 0; j < GROUP_SIZE; j++) begin : g_entry
+      assign entry_q[g*GROUP_SIZE+j] = group_q[j];
+    end
+  end
+
+endmodule

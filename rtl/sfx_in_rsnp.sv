@@ -1,0 +1,335 @@
+// Remote snoop entries: snoops from remote homes serviced against the local caches.
+module sfx_in_rsnp
+  import sfx_pkg::*;
+  import sfx_in_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic isolated,
+    input logic [MAX_SOCKETS-1:0] socket_usable,
+
+    sfx_stream_if.dst link_snp_in,
+    output logic [MAX_SOCKETS-1:0] snp_credit_return,
+    sfx_search_if.requester ot_search,
+    sfx_stream_if.src fab_snp_out,
+
+    // COMBINED ANSWERS, ALREADY DECODED TO THIS POOL
+    input  logic     answer_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fab_rsp_t answer,        // op and tag only
+    output logic     answer_ok,
+    input  logic     data_valid,    // head of the fabric data queue
+    input  fab_dat_t data,          // header only, the buffer takes the data
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     data_ok,
+    input  logic     data_pop,
+
+    // REPLIES
+    output logic                          rsp_valid,
+    input  logic                          rsp_ready,
+    output link_msg_t                     rsp,
+    output logic                          job_valid,
+    input  logic                          job_ready,
+    output in_link_job_t                  job,
+    input  logic                          job_done_valid,
+    input  logic         [IN_INDEX_W-1:0] job_done_index
+);
+
+  localparam int BACKOFF = 8;  // cycles between searches of a busy writeback
+  localparam int BACKOFF_W = $clog2(BACKOFF + 1);
+
+  typedef enum logic [3:0] {
+    RS_FREE,
+    RS_SEARCH,
+    RS_SEARCH_WAIT,
+    RS_SNOOP,
+    RS_ANSWER_WAIT,
+    RS_BACKOFF,
+    RS_RESEARCH,
+    RS_RESEARCH_WAIT,
+    RS_REPLY_RSP,
+    RS_REPLY_DATA,
+    RS_REPLY_BUSY,
+    RS_DONE
+  } rsnp_state_e;
+
+  typedef struct packed {
+    rsnp_state_e state;
+    socket_t socket;  // home that sent the snoop
+    logic [OP_W-1:0] op;
+    line_addr_t addr;
+    tag_t src_tag;
+    logic busy_seen;  // the outbound search found a writeback awaiting its data
+    logic answer_shared;
+    logic answer_poison;
+    logic answer_data;
+    logic beat0_seen;
+    logic [BACKOFF_W-1:0] backoff;
+  } rsnp_entry_t;
+
+  rsnp_entry_t                    entry_q      [RSNP_ENTRIES];
+  rsnp_entry_t                    entry_d      [RSNP_ENTRIES];
+
+  // ---------------------------------------------------------------------------
+  // SELECTION
+  // ---------------------------------------------------------------------------
+  logic                           free_found;
+  logic        [RSNP_INDEX_W-1:0] free_index;
+  logic                           search_found;
+  logic        [RSNP_INDEX_W-1:0] search_index;
+  logic                           snoop_found;
+  logic        [RSNP_INDEX_W-1:0] snoop_index;
+  logic                           rsp_found;
+  logic        [RSNP_INDEX_W-1:0] rsp_index;
+  logic                           job_found;
+  logic        [RSNP_INDEX_W-1:0] job_index;
+  logic                           done_found;
+  logic        [RSNP_INDEX_W-1:0] done_index;
+
+  always_comb begin
+    free_found   = 1'b0;
+    free_index   = '0;
+    search_found = 1'b0;
+    search_index = '0;
+    snoop_found  = 1'b0;
+    snoop_index  = '0;
+    rsp_found    = 1'b0;
+    rsp_index    = '0;
+    job_found    = 1'b0;
+    job_index    = '0;
+    done_found   = 1'b0;
+    done_index   = '0;
+    for (int s = RSNP_ENTRIES - 1; s >= 0; s--) begin
+      if (entry_q[s].state == RS_FREE) begin
+        free_found = 1'b1;
+        free_index = RSNP_INDEX_W'(s);
+      end
+      if (entry_q[s].state == RS_SNOOP) begin
+        snoop_found = 1'b1;
+        snoop_index = RSNP_INDEX_W'(s);
+      end
+      if (entry_q[s].state == RS_REPLY_RSP) begin
+        rsp_found = 1'b1;
+        rsp_index = RSNP_INDEX_W'(s);
+      end
+      if (entry_q[s].state == RS_REPLY_DATA) begin
+        job_found = 1'b1;
+        job_index = RSNP_INDEX_W'(s);
+      end
+      if (entry_q[s].state == RS_DONE) begin
+        done_found = 1'b1;
+        done_index = RSNP_INDEX_W'(s);
+      end
+    end
+    // first searches ahead of repeated ones
+    for (int s = RSNP_ENTRIES - 1; s >= 0; s--) begin
+      if (entry_q[s].state == RS_RESEARCH) begin
+        search_found = 1'b1;
+        search_index = RSNP_INDEX_W'(s);
+      end
+    end
+    for (int s = RSNP_ENTRIES - 1; s >= 0; s--) begin
+      if (entry_q[s].state == RS_SEARCH) begin
+        search_found = 1'b1;
+        search_index = RSNP_INDEX_W'(s);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PORTS
+  // ---------------------------------------------------------------------------
+  logic                    search_wait_q;
+  logic [RSNP_INDEX_W-1:0] search_wait_index_q;
+  logic                    accept;
+  tag_t                    answer_tag;
+  tag_t                    data_tag;
+
+  assign link_snp_in.ready = rst_n && free_found;
+  assign accept = link_snp_in.valid && link_snp_in.ready;
+
+  assign ot_search.req_valid  = search_found;
+  assign ot_search.req_addr   = entry_q[search_index].addr;
+  assign ot_search.req_take   = 1'b1;
+  assign ot_search.req_socket = entry_q[search_index].socket;
+  assign ot_search.req_tag    = entry_q[search_index].src_tag;
+  assign ot_search.req_meta   = DMETA_SNP_I;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search_wait_q       <= 1'b0;
+      search_wait_index_q <= '0;
+    end else begin
+      search_wait_q       <= search_found;
+      search_wait_index_q <= search_index;
+    end
+  end
+
+  always_comb begin
+    fab_snp_out.valid = snoop_found;
+    fab_snp_out.data.op = (entry_q[snoop_index].op == OP_W'(LSNP_INV)) ? FSNP_INV : FSNP_SHARED;
+    fab_snp_out.data.addr = entry_q[snoop_index].addr;
+    fab_snp_out.data.self_snoop = 1'b0;
+    fab_snp_out.data.req_node = NODE_BRIDGE;
+    fab_snp_out.data.req_txn = '{space: TAG_SNP, index: ENTRY_W'(snoop_index)};
+    fab_snp_out.data.home_node = NODE_BRIDGE;
+    fab_snp_out.data.home_tag = HOME_TAG_W'({TAG_SNP, ENTRY_W'(snoop_index)});
+  end
+
+  always_comb begin
+    rsp_valid = rsp_found && !isolated && socket_usable[entry_q[rsp_index].socket];
+    rsp.socket = entry_q[rsp_index].socket;
+    rsp.vc = VC_RSP;
+    rsp.op        = entry_q[rsp_index].answer_poison ? OP_W'(LRSP_SNP_POISON) :
+                    entry_q[rsp_index].answer_shared ? OP_W'(LRSP_SNP_S) : OP_W'(LRSP_SNP_I);
+    rsp.addr = entry_q[rsp_index].addr;
+    rsp.src_tag = '{space: TAG_SNP, index: ENTRY_W'(rsp_index)};
+    rsp.dst_tag = entry_q[rsp_index].src_tag;
+    rsp.state = '0;
+    rsp.poison = entry_q[rsp_index].answer_poison;
+  end
+
+  always_comb begin
+    job_valid = job_found && !isolated && socket_usable[entry_q[job_index].socket];
+    job.buffer = BUF_SNP;
+    job.index = IN_INDEX_W'(job_index);
+    job.socket = entry_q[job_index].socket;
+    job.tag = entry_q[job_index].src_tag;
+    job.meta   = entry_q[job_index].answer_poison ? DMETA_POISON :
+                 entry_q[job_index].answer_shared ? DMETA_SNP_S : DMETA_SNP_I;
+  end
+
+  assign answer_tag = tag_t'(answer.tag);
+  assign data_tag = tag_t'(data.tag);
+  assign answer_ok  = answer_valid && answer_tag.space == TAG_SNP &&
+                      answer_tag.index < ENTRY_W'(RSNP_ENTRIES) &&
+                      entry_q[answer_tag.index[RSNP_INDEX_W-1:0]].state == RS_ANSWER_WAIT &&
+                      (answer.op == FRSP_SNP_I || answer.op == FRSP_SNP_S ||
+                       answer.op == FRSP_SNP_POISON);
+  assign data_ok    = data_valid && data_tag.space == TAG_SNP &&
+                      data_tag.index < ENTRY_W'(RSNP_ENTRIES) && data.op == FDAT_SNP_DATA &&
+                      entry_q[data_tag.index[RSNP_INDEX_W-1:0]].state == RS_ANSWER_WAIT;
+
+  // ---------------------------------------------------------------------------
+  // ENTRY UPDATE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    snp_credit_return = '0;
+    for (int s = 0; s < RSNP_ENTRIES; s++) begin
+      entry_d[s] = entry_q[s];
+      unique case (entry_q[s].state)
+        RS_FREE: begin
+          if (accept && free_index == RSNP_INDEX_W'(s)) begin
+            entry_d[s].state         = RS_SEARCH;
+            entry_d[s].socket        = link_snp_in.data.socket;
+            entry_d[s].op            = link_snp_in.data.op;
+            entry_d[s].addr          = link_snp_in.data.addr;
+            entry_d[s].src_tag       = link_snp_in.data.src_tag;
+            entry_d[s].busy_seen     = 1'b0;
+            entry_d[s].answer_shared = 1'b0;
+            entry_d[s].answer_poison = 1'b0;
+            entry_d[s].answer_data   = 1'b0;
+            entry_d[s].beat0_seen    = 1'b0;
+            entry_d[s].backoff       = '0;
+          end
+        end
+        RS_SEARCH, RS_RESEARCH: begin
+          if (search_found && search_index == RSNP_INDEX_W'(s)) begin
+            entry_d[s].state = (entry_q[s].state == RS_SEARCH) ? RS_SEARCH_WAIT : RS_RESEARCH_WAIT;
+          end
+        end
+        RS_SEARCH_WAIT: begin
+          if (search_wait_q && search_wait_index_q == RSNP_INDEX_W'(s)) begin
+            if (ot_search.rsp_state == SRCH_DATA) begin
+              entry_d[s].state = RS_DONE;
+            end else begin
+              entry_d[s].state     = RS_SNOOP;
+              entry_d[s].busy_seen = ot_search.rsp_state == SRCH_BUSY;
+            end
+          end
+        end
+        RS_SNOOP: begin
+          if (fab_snp_out.valid && fab_snp_out.ready && snoop_index == RSNP_INDEX_W'(s)) begin
+            entry_d[s].state = RS_ANSWER_WAIT;
+          end
+        end
+        RS_ANSWER_WAIT: begin
+          if (answer_ok && answer_tag.index[RSNP_INDEX_W-1:0] == RSNP_INDEX_W'(s)) begin
+            entry_d[s].answer_shared = answer.op == FRSP_SNP_S;
+            entry_d[s].answer_poison = answer.op == FRSP_SNP_POISON;
+            if (entry_q[s].busy_seen && answer.op != FRSP_SNP_POISON) begin
+              entry_d[s].state   = RS_BACKOFF;
+              entry_d[s].backoff = BACKOFF_W'(BACKOFF);
+            end else begin
+              entry_d[s].state = RS_REPLY_RSP;
+            end
+          end
+          if (data_ok && data_pop && data_tag.index[RSNP_INDEX_W-1:0] == RSNP_INDEX_W'(s)) begin
+            entry_d[s].answer_shared = data.state == 2'(SNPST_S);
+            entry_d[s].answer_poison = data.poison;
+            entry_d[s].beat0_seen    = 1'b1;
+            if (entry_q[s].beat0_seen) begin
+              entry_d[s].answer_data = 1'b1;
+              entry_d[s].state       = RS_REPLY_DATA;
+            end
+          end
+        end
+        RS_BACKOFF: begin
+          entry_d[s].backoff = entry_q[s].backoff - 1'b1;
+          if (entry_q[s].backoff == '0) begin
+            entry_d[s].state = RS_RESEARCH;
+          end
+        end
+        RS_RESEARCH_WAIT: begin
+          if (search_wait_q && search_wait_index_q == RSNP_INDEX_W'(s)) begin
+            unique case (ot_search.rsp_state)
+              SRCH_DATA: entry_d[s].state = RS_DONE;
+              SRCH_BUSY: begin
+                entry_d[s].state   = RS_BACKOFF;
+                entry_d[s].backoff = BACKOFF_W'(BACKOFF);
+              end
+              default:   entry_d[s].state = RS_REPLY_RSP;
+            endcase
+          end
+        end
+        RS_REPLY_RSP: begin
+          if (isolated || !socket_usable[entry_q[s].socket]) begin
+            entry_d[s].state = RS_DONE;
+          end else if (rsp_valid && rsp_ready && rsp_index == RSNP_INDEX_W'(s)) begin
+            entry_d[s].state = RS_DONE;
+          end
+        end
+        RS_REPLY_DATA: begin
+          if (isolated || !socket_usable[entry_q[s].socket]) begin
+            entry_d[s].state = RS_DONE;
+          end else if (job_valid && job_ready && job_index == RSNP_INDEX_W'(s)) begin
+            entry_d[s].state = RS_REPLY_BUSY;
+          end
+        end
+        RS_REPLY_BUSY: begin
+          if (job_done_valid && job_done_index == IN_INDEX_W'(s)) begin
+            entry_d[s].state = RS_DONE;
+          end
+        end
+        RS_DONE: begin
+          if (done_found && done_index == RSNP_INDEX_W'(s)) begin
+            entry_d[s].state = RS_FREE;
+            snp_credit_return[entry_q[s].socket] = 1'b1;
+          end
+        end
+        default: entry_d[s].state = RS_FREE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RSNP_ENTRIES; s++) begin
+      if (!rst_n) begin
+        entry_q[s].state <= RS_FREE;
+      end else begin
+        entry_q[s] <= entry_d[s];
+      end
+    end
+  end
+
+endmodule
