@@ -1,0 +1,722 @@
+// Remote-sharer filter: 2048 sets of 16 ways in SRAM, with pins and victim choice.
+module sfx_sharer_filter
+  import sfx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sfx_cfg_if.user      cfg,
+    sfx_filter_if.server xs,
+    sfx_filter_if.server it,
+
+    output logic                         ready,
+    output logic       [FILTER_WAYS-1:0] way_empty,
+    output logic       [FILTER_WAYS-1:0] way_retain,
+    output err_event_t                   err
+);
+
+  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;  // FOP_MOVE destination that drops the pin
+  localparam int READ_PORTS = 4;
+  localparam int RP_CHECK = 0;
+  localparam int RP_FROM = 1;
+  localparam int RP_TO = 2;
+  localparam int RP_BUSY = 3;
+  localparam int QUEUE_DEPTH = 2;
+
+  typedef enum logic [1:0] {
+    ACC_LOOKUP = 2'd0,
+    ACC_CHECK  = 2'd1,
+    ACC_AGE    = 2'd2
+  } access_e;
+
+  typedef enum logic [1:0] {
+    AGE_IDLE    = 2'd0,
+    AGE_PENDING = 2'd1,
+    AGE_READ1   = 2'd2,
+    AGE_READ2   = 2'd3
+  } age_state_e;
+
+  // ---------------------------------------------------------------------------
+  // DECLARATIONS
+  // ---------------------------------------------------------------------------
+  logic                    ready_q;
+  logic [FILTER_SET_W-1:0] sweep_q;
+  logic                    sweeping;
+
+  logic [ FILTER_WAYS-1:0] way_awake;
+  logic [ FILTER_WAYS-1:0] way_entering;
+  logic [ FILTER_WAYS-1:0] way_pinned;
+  logic [ FILTER_WAYS-1:0] readable;
+
+  // pin table
+  logic [       PIN_W-1:0] read_pin     [READ_PORTS];
+  logic                    read_valid   [READ_PORTS];
+  logic [FILTER_SET_W-1:0] read_set     [READ_PORTS];
+  logic [FILTER_WAY_W-1:0] read_way     [READ_PORTS];
+  logic [FILTER_TAG_W-1:0] read_tag     [READ_PORTS];
+  logic                    read_occupied[READ_PORTS];
+  logic                    read_stale   [READ_PORTS];
+  logic [ FILTER_WAYS-1:0] probe_pinned;
+  logic [ FILTER_WAYS-1:0] probe_stale;
+
+  // ---------------------------------------------------------------------------
+  // RESET SWEEP
+  // ---------------------------------------------------------------------------
+  // The RAMs are not reset. Every row of every way is written invalid before
+  // ready rises, and no request is accepted until then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      sweep_q <= '0;
+    end else if (!ready_q) begin
+      sweep_q <= sweep_q + 1'b1;
+      if (sweep_q == FILTER_SET_W'(FILTER_SETS - 1)) begin
+        ready_q <= 1'b1;
+      end
+    end
+  end
+
+  assign sweeping = rst_n && !ready_q;
+  assign ready    = ready_q;
+
+  // ---------------------------------------------------------------------------
+  // REQUEST FIELDS
+  // ---------------------------------------------------------------------------
+  logic [FILTER_SET_W-1:0] xs_set;
+  logic [FILTER_TAG_W-1:0] xs_tag;
+  logic [FILTER_SET_W-1:0] it_set;
+  logic [FILTER_TAG_W-1:0] it_tag;
+
+  assign xs_set = xs.req_addr[FILTER_SET_W-1:0];
+  assign xs_tag = xs.req_addr[LINE_W-1:FILTER_SET_W];
+  assign it_set = it.req_addr[FILTER_SET_W-1:0];
+  assign it_tag = it.req_addr[LINE_W-1:FILTER_SET_W];
+
+  // ---------------------------------------------------------------------------
+  // ARBITRATION
+  // ---------------------------------------------------------------------------
+  logic xs_array;
+  logic it_array;
+  logic xs_move;
+  logic it_move;
+  logic xs_eligible;
+  logic it_eligible;
+  logic grant_xs;
+  logic grant_it;
+  logic move_xs;
+  logic move_it;
+  logic prefer_xs_q;  // array round robin
+  logic move_prefer_xs_q;
+
+  assign xs_array = xs.req_valid && xs.req_op != FOP_MOVE;
+  assign it_array = it.req_valid && it.req_op != FOP_MOVE;
+  assign xs_move = xs.req_valid && xs.req_op == FOP_MOVE;
+  assign it_move = it.req_valid && it.req_op == FOP_MOVE;
+
+  // A write to a pinned way that is still waking waits. A way that nobody
+  // pins will not wake, and a write to it is accepted and dropped at its check.
+  assign xs_eligible = ready_q && xs_array &&
+      !(xs.req_op == FOP_WRITE && way_pinned[xs.req_way] && !way_awake[xs.req_way]);
+  assign it_eligible = ready_q && it_array &&
+      !(it.req_op == FOP_WRITE && way_pinned[it.req_way] && !way_awake[it.req_way]);
+
+  assign grant_xs = xs_eligible && (!it_eligible || prefer_xs_q);
+  assign grant_it = it_eligible && !grant_xs;
+  assign move_xs = ready_q && xs_move && (!it_move || move_prefer_xs_q);
+  assign move_it = ready_q && it_move && !move_xs;
+
+  assign xs.req_ready = grant_xs || move_xs;
+  assign it.req_ready = grant_it || move_it;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_xs_q      <= 1'b1;
+      move_prefer_xs_q <= 1'b1;
+    end else begin
+      if (xs_eligible && it_eligible) begin
+        prefer_xs_q <= grant_it;
+      end
+      if (xs_move && it_move && ready_q) begin
+        move_prefer_xs_q <= move_it;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ACCEPTED ACCESS
+  // ---------------------------------------------------------------------------
+  logic                             acc_valid;
+  filter_op_e                       acc_op;
+  logic          [FILTER_SET_W-1:0] acc_set;
+  logic          [FILTER_TAG_W-1:0] acc_tag;
+  logic          [FILTER_WAY_W-1:0] acc_way;
+  logic          [       PIN_W-1:0] acc_pin;
+  filter_entry_t                    acc_entry;
+  logic                             acc_read;
+  logic                             acc_write;
+
+  assign acc_valid = grant_xs || grant_it;
+  assign acc_op    = grant_xs ? xs.req_op : it.req_op;
+  assign acc_set   = grant_xs ? xs_set : it_set;
+  assign acc_tag   = grant_xs ? xs_tag : it_tag;
+  assign acc_way   = grant_xs ? xs.req_way : it.req_way;
+  assign acc_pin   = grant_xs ? xs.req_pin : it.req_pin;
+
+  always_comb begin
+    acc_entry     = grant_xs ? xs.req_entry : it.req_entry;
+    acc_entry.nru = 1'b1;
+  end
+
+  assign acc_read  = acc_valid && acc_op != FOP_WRITE;
+  assign acc_write = acc_valid && acc_op == FOP_WRITE;
+
+  // ---------------------------------------------------------------------------
+  // WRITE CHECK AND WRITE QUEUE
+  // ---------------------------------------------------------------------------
+  // An accepted write is checked against its pin in the next cycle, from flops,
+  // and then queued. This keeps the 112-slot pin read off the path from the
+  // client ports to the RAM. The queue drains into the RAM in cycles without a
+  // read, and every write acceptance is such a cycle, so two entries never
+  // overflow. Reads take queued data in their read stage.
+  logic check_valid_q;
+  logic [FILTER_SET_W-1:0] check_set_q;
+  logic [FILTER_TAG_W-1:0] check_tag_q;
+  logic [FILTER_WAY_W-1:0] check_way_q;
+  logic [PIN_W-1:0] check_pin_q;
+  filter_entry_t check_entry_q;
+  logic check_ok;
+  logic write_go;  // checked write: release its pin, count it
+
+  logic [QUEUE_DEPTH-1:0] queue_valid_q;
+  logic [FILTER_SET_W-1:0] queue_set_q[QUEUE_DEPTH];
+  logic [FILTER_WAY_W-1:0] queue_way_q[QUEUE_DEPTH];
+  filter_entry_t queue_entry_q[QUEUE_DEPTH];
+  logic drain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= acc_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_write) begin
+      check_set_q   <= acc_set;
+      check_tag_q   <= acc_tag;
+      check_way_q   <= acc_way;
+      check_pin_q   <= acc_pin;
+      check_entry_q <= acc_entry;
+    end
+  end
+
+  // a write must name the set, way and line that its slot pins
+  assign read_pin[RP_CHECK] = check_pin_q;
+  assign check_ok = read_valid[RP_CHECK] && read_set[RP_CHECK] == check_set_q &&
+      read_way[RP_CHECK] == check_way_q && read_tag[RP_CHECK] == check_tag_q &&
+      (!check_entry_q.valid || check_entry_q.tag == check_tag_q);
+  assign write_go = check_valid_q && check_ok;
+
+  // entry 0 is the head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_valid_q <= '0;
+    end else begin
+      unique case ({
+        write_go, drain
+      })
+        2'b10: begin
+          queue_valid_q <= queue_valid_q[0] ? 2'b11 : 2'b01;
+        end
+        2'b01: begin
+          queue_valid_q <= {1'b0, queue_valid_q[1]};
+        end
+        default: begin
+          queue_valid_q <= queue_valid_q;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain) begin
+      queue_set_q[0]   <= queue_set_q[1];
+      queue_way_q[0]   <= queue_way_q[1];
+      queue_entry_q[0] <= queue_entry_q[1];
+    end
+    if (write_go) begin
+      if (!queue_valid_q[0] || (drain && !queue_valid_q[1])) begin
+        queue_set_q[0]   <= check_set_q;
+        queue_way_q[0]   <= check_way_q;
+        queue_entry_q[0] <= check_entry_q;
+      end else begin
+        queue_set_q[1]   <= check_set_q;
+        queue_way_q[1]   <= check_way_q;
+        queue_entry_q[1] <= check_entry_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PIN MOVE
+  // ---------------------------------------------------------------------------
+  logic                   move_go;
+  logic       [PIN_W-1:0] move_from;
+  logic       [PIN_W-1:0] move_to;
+  line_addr_t             move_addr;
+  logic                   move_to_busy;
+  logic                   move_ok;
+  logic                   s1_valid;
+  access_e                s1_kind;
+  logic       [PIN_W-1:0] s1_pin;
+  logic                   s2_valid;
+  access_e                s2_kind;
+  logic       [PIN_W-1:0] s2_pin;
+
+  assign move_go = move_xs || move_it;
+  assign move_from = move_xs ? xs.req_pin : it.req_pin;
+  assign move_to = move_xs ? xs.req_pin_to : it.req_pin_to;
+  assign move_addr = move_xs ? xs.req_addr : it.req_addr;
+
+  assign read_pin[RP_FROM] = move_from;
+  assign read_pin[RP_TO] = move_to;
+
+  // A destination with a lookup still in flight is busy as well, and one that
+  // a checked write releases in this cycle is free. A reservation
+  // over a valid line may not be dropped, because the displaced line's tag
+  // would become live again in that way while the line may be pinned elsewhere.
+  assign move_to_busy = (read_valid[RP_TO] && !(write_go && check_pin_q == move_to)) ||
+      (s1_valid && s1_kind != ACC_AGE && s1_pin == move_to) ||
+      (s2_valid && s2_kind != ACC_AGE && s2_pin == move_to);
+  assign move_ok = read_valid[RP_FROM] &&
+      ((move_to == PIN_RELEASE && !read_stale[RP_FROM]) ||
+       (move_to < PIN_W'(PIN_SLOTS) && !move_to_busy));
+
+  // ---------------------------------------------------------------------------
+  // NRU AGING
+  // ---------------------------------------------------------------------------
+  // When a reservation finds every unpinned way valid with nru set, the set
+  // is queued here. It is read in an idle cycle and written back two cycles
+  // later with nru cleared in its unpinned valid ways, if that cycle is idle
+  // too and the write queue is empty. A write to the set in between abandons
+  // the write-back and the read is retried. One set is held and further
+  // requests are dropped meanwhile.
+  age_state_e                    age_state_q;
+  logic       [FILTER_SET_W-1:0] age_set_q;
+  logic                          age_abandon_q;
+  logic                          age_read;
+  logic                          age_write;
+  logic                          age_request;
+  logic       [ FILTER_WAYS-1:0] age_mask;
+  logic                          commit;
+  logic       [FILTER_SET_W-1:0] s2_set;
+
+  // RAM priority: client read, queue drain, aging write-back, aging read
+  assign drain     = ready_q && queue_valid_q[0] && !acc_read;
+  assign age_read  = age_state_q == AGE_PENDING && ready_q && !acc_valid && !queue_valid_q[0];
+  assign age_write = age_state_q == AGE_READ2 && !acc_valid && !queue_valid_q[0] && !age_abandon_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_state_q   <= AGE_IDLE;
+      age_abandon_q <= 1'b0;
+    end else begin
+      unique case (age_state_q)
+        AGE_IDLE: begin
+          if (commit && age_request) begin
+            age_state_q <= AGE_PENDING;
+          end
+        end
+        AGE_PENDING: begin
+          if (age_read) begin
+            age_state_q   <= AGE_READ1;
+            age_abandon_q <= 1'b0;
+          end
+        end
+        AGE_READ1: begin
+          age_state_q <= AGE_READ2;
+          if (acc_write && acc_set == age_set_q) begin
+            age_abandon_q <= 1'b1;
+          end
+        end
+        AGE_READ2: begin
+          age_state_q <= age_write ? AGE_IDLE : AGE_PENDING;
+        end
+        default: begin
+          age_state_q <= AGE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (age_state_q == AGE_IDLE && commit && age_request) begin
+      age_set_q <= s2_set;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ARRAY
+  // ---------------------------------------------------------------------------
+  // Same-set accesses never stall. A write is in the write queue from the end
+  // of the cycle after its acceptance, which is before the read stage of any
+  // later access, so the read stage takes queued entries over RAM data. A
+  // lookup probes the pin table in its read stage, which misses only the pin
+  // taken by the access one cycle ahead, and that pin is forwarded into the
+  // select stage.
+  logic                             array_read;
+  logic          [FILTER_SET_W-1:0] ram_addr;
+  logic          [ FILTER_WAYS-1:0] ram_en;
+  logic          [ FILTER_WAYS-1:0] ram_we;
+  filter_entry_t                    ram_wdata  [FILTER_WAYS];
+  filter_entry_t                    ram_rdata  [FILTER_WAYS];
+  filter_entry_t                    s2_entry   [FILTER_WAYS];
+
+  assign array_read = acc_read || age_read;
+  assign readable   = way_awake & ~way_entering;
+
+  always_comb begin
+    if (sweeping) begin
+      ram_addr = sweep_q;
+    end else if (drain) begin
+      ram_addr = queue_set_q[0];
+    end else if (age_write) begin
+      ram_addr = s2_set;
+    end else if (age_read) begin
+      ram_addr = age_set_q;
+    end else begin
+      ram_addr = acc_set;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      ram_en[w] = sweeping || (array_read && readable[w]) ||
+          (drain && queue_way_q[0] == FILTER_WAY_W'(w)) || (age_write && age_mask[w]);
+      ram_we[w] = sweeping || drain || age_write;
+      if (sweeping) begin
+        ram_wdata[w] = '0;
+      end else if (drain) begin
+        ram_wdata[w] = queue_entry_q[0];
+      end else begin
+        ram_wdata[w]     = s2_entry[w];
+        ram_wdata[w].nru = 1'b0;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_way
+    sfx_ram_1p #(
+        .DEPTH(FILTER_SETS),
+        .WIDTH(FILTER_ENTRY_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en[w]),
+        .we   (ram_we[w]),
+        .addr (ram_addr),
+        .wdata(ram_wdata[w]),
+        .rdata(ram_rdata[w])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ STAGE: TAG COMPARE AND PIN PROBE
+  // ---------------------------------------------------------------------------
+  logic [FILTER_SET_W-1:0] s1_set;
+  logic [FILTER_TAG_W-1:0] s1_tag;
+  logic [ FILTER_WAYS-1:0] s1_readable;
+  logic [ FILTER_WAYS-1:0] s1_match;
+  logic [ FILTER_WAYS-1:0] s1_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= array_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (array_read) begin
+      s1_kind     <= acc_read ? ((acc_op == FOP_LOOKUP) ? ACC_LOOKUP : ACC_CHECK) : ACC_AGE;
+      s1_set      <= acc_read ? acc_set : age_set_q;
+      s1_tag      <= acc_tag;
+      s1_pin      <= acc_pin;
+      s1_readable <= readable;
+    end
+  end
+
+  // queued writes not yet in the RAM, the younger entry last
+  filter_entry_t read_entry[FILTER_WAYS];
+
+  always_comb begin
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      read_entry[w] = ram_rdata[w];
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (queue_valid_q[q] && queue_set_q[q] == s1_set && queue_way_q[q] == FILTER_WAY_W'(w)) begin
+          read_entry[w] = queue_entry_q[q];
+        end
+      end
+      s1_match[w] = read_entry[w].tag == s1_tag;
+      s1_live[w]  = s1_readable[w] && read_entry[w].valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SELECT STAGE
+  // ---------------------------------------------------------------------------
+  logic [FILTER_TAG_W-1:0] s2_tag;
+  logic [ FILTER_WAYS-1:0] s2_match;
+  logic [ FILTER_WAYS-1:0] s2_live;
+  logic [ FILTER_WAYS-1:0] s2_nru;
+  logic [ FILTER_WAYS-1:0] s2_pinned;
+  logic [ FILTER_WAYS-1:0] s2_stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_kind   <= s1_kind;
+      s2_set    <= s1_set;
+      s2_tag    <= s1_tag;
+      s2_pin    <= s1_pin;
+      s2_match  <= s1_match;
+      s2_live   <= s1_live;
+      s2_pinned <= probe_pinned;
+      s2_stale  <= probe_stale;
+      for (int w = 0; w < FILTER_WAYS; w++) begin
+        s2_entry[w] <= read_entry[w];
+        s2_nru[w]   <= read_entry[w].nru;
+      end
+    end
+  end
+
+  // The pin of the access one cycle ahead is written at the end of this
+  // access's read stage, after the probe, so it is forwarded here.
+  logic                    s3_commit_q;
+  logic [FILTER_SET_W-1:0] s3_set_q;
+  logic [FILTER_WAY_W-1:0] s3_way_q;
+  logic                    s3_stale_q;
+  logic                    forward;
+  logic [ FILTER_WAYS-1:0] forward_way;
+  logic [ FILTER_WAYS-1:0] eff_pinned;
+  logic [ FILTER_WAYS-1:0] eff_stale;
+
+  assign forward     = s3_commit_q && s3_set_q == s2_set;
+  assign forward_way = forward ? (FILTER_WAYS'(1) << s3_way_q) : '0;
+  assign eff_pinned  = s2_pinned | forward_way;
+  assign eff_stale   = s2_stale | (s3_stale_q ? forward_way : '0);
+
+  logic                    sel_hit;
+  logic                    sel_evicting;
+  logic                    sel_reserved;
+  logic                    sel_all_pinned;
+  logic [FILTER_WAY_W-1:0] sel_way;
+  logic                    sel_victim_live;
+
+  sfx_filter_select u_select (
+      .reserve_allowed(s2_kind == ACC_LOOKUP),
+      .match          (s2_match),
+      .live           (s2_live),
+      .nru            (s2_nru),
+      .pinned         (eff_pinned),
+      .stale          (eff_stale),
+      .hit            (sel_hit),
+      .evicting       (sel_evicting),
+      .reserved       (sel_reserved),
+      .all_pinned     (sel_all_pinned),
+      .way            (sel_way),
+      .victim_live    (sel_victim_live),
+      .age_request    (age_request),
+      .age_mask       (age_mask)
+  );
+
+  logic s2_client;
+  logic s2_busy;
+  logic s2_drop;
+
+  assign read_pin[RP_BUSY] = s2_pin;
+
+  assign s2_client = s2_valid && s2_kind != ACC_AGE;
+  assign s2_busy   = read_valid[RP_BUSY] || s2_pin >= PIN_W'(PIN_SLOTS);
+  assign s2_drop   = s2_client && s2_busy;
+  assign commit    = s2_client && !s2_busy && (sel_hit || sel_reserved);
+
+  // ---------------------------------------------------------------------------
+  // PIN TABLE
+  // ---------------------------------------------------------------------------
+  sfx_filter_pin_table #(
+      .READ_PORTS(READ_PORTS)
+  ) u_pin_table (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .probe_set      (s1_set),
+      .probe_pinned   (probe_pinned),
+      .probe_stale    (probe_stale),
+      .read_pin       (read_pin),
+      .read_valid     (read_valid),
+      .read_set       (read_set),
+      .read_way       (read_way),
+      .read_tag       (read_tag),
+      .read_occupied  (read_occupied),
+      .read_stale     (read_stale),
+      .commit_valid   (commit),
+      .commit_pin     (s2_pin),
+      .commit_set     (s2_set),
+      .commit_way     (sel_way),
+      .commit_tag     (s2_tag),
+      .commit_occupied(sel_hit || sel_victim_live),
+      .commit_stale   (sel_reserved && sel_victim_live),
+      .release_valid  (write_go),
+      .release_pin    (check_pin_q),
+      .move_valid     (move_go && move_ok),
+      .move_drop      (move_to == PIN_RELEASE),
+      .move_from      (move_from),
+      .move_to        (move_to),
+      .way_pinned     (way_pinned)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OCCUPANCY AND RETENTION
+  // ---------------------------------------------------------------------------
+  // a way with a write still on its way to the RAM stays awake
+  logic [FILTER_WAYS-1:0] way_queued;
+
+  always_comb begin
+    way_queued = '0;
+    if (check_valid_q) begin
+      way_queued[check_way_q] = 1'b1;
+    end
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      if (queue_valid_q[q]) begin
+        way_queued[queue_way_q[q]] = 1'b1;
+      end
+    end
+  end
+
+  sfx_filter_occupancy u_occupancy (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sweep_done     (ready_q),
+      .wake_delay     (cfg.filter_wake_delay),
+      .write_valid    (write_go),
+      .write_way      (check_way_q),
+      .write_set_valid(check_entry_q.valid),
+      .write_was_valid(read_occupied[RP_CHECK]),
+      .way_pinned     (way_pinned),
+      .way_queued     (way_queued),
+      .way_empty      (way_empty),
+      .way_retain     (way_retain),
+      .way_awake      (way_awake),
+      .way_entering   (way_entering)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RESPONSE
+  // ---------------------------------------------------------------------------
+  logic                             rsp_valid_q;
+  logic          [       PIN_W-1:0] rsp_pin_q;
+  logic                             rsp_hit_q;
+  logic                             rsp_reserved_q;
+  logic                             rsp_all_pinned_q;
+  logic                             rsp_evicting_q;
+  logic          [FILTER_WAY_W-1:0] rsp_way_q;
+  filter_entry_t                    rsp_entry_q;
+  logic                             rsp_victim_valid_q;
+  line_addr_t                       rsp_victim_addr_q;
+  filter_entry_t                    rsp_victim_entry_q;
+  filter_entry_t                    reserved_entry;
+  filter_entry_t                    chosen_entry;
+
+  always_comb begin
+    reserved_entry     = '0;
+    reserved_entry.tag = s2_tag;
+    chosen_entry       = s2_entry[sel_way];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      s3_commit_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= s2_client && !s2_busy;
+      s3_commit_q <= commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      rsp_pin_q          <= s2_pin;
+      rsp_hit_q          <= sel_hit;
+      rsp_reserved_q     <= sel_reserved;
+      rsp_all_pinned_q   <= sel_all_pinned;
+      rsp_evicting_q     <= sel_evicting;
+      rsp_way_q          <= sel_way;
+      rsp_entry_q        <= sel_hit ? chosen_entry : (sel_reserved ? reserved_entry : '0);
+      rsp_victim_valid_q <= sel_victim_live;
+      rsp_victim_addr_q  <= sel_victim_live ? {chosen_entry.tag, s2_set} : '0;
+      rsp_victim_entry_q <= sel_victim_live ? chosen_entry : '0;
+      s3_set_q           <= s2_set;
+      s3_way_q           <= sel_way;
+      s3_stale_q         <= sel_reserved && sel_victim_live;
+    end
+  end
+
+  // both ports see every response and pick theirs by rsp_pin
+  always_comb begin
+    xs.rsp_valid        = rsp_valid_q;
+    xs.rsp_pin          = rsp_pin_q;
+    xs.rsp_hit          = rsp_hit_q;
+    xs.rsp_reserved     = rsp_reserved_q;
+    xs.rsp_all_pinned   = rsp_all_pinned_q;
+    xs.rsp_evicting     = rsp_evicting_q;
+    xs.rsp_way          = rsp_way_q;
+    xs.rsp_entry        = rsp_entry_q;
+    xs.rsp_victim_valid = rsp_victim_valid_q;
+    xs.rsp_victim_addr  = rsp_victim_addr_q;
+    xs.rsp_victim_entry = rsp_victim_entry_q;
+    it.rsp_valid        = rsp_valid_q;
+    it.rsp_pin          = rsp_pin_q;
+    it.rsp_hit          = rsp_hit_q;
+    it.rsp_reserved     = rsp_reserved_q;
+    it.rsp_all_pinned   = rsp_all_pinned_q;
+    it.rsp_evicting     = rsp_evicting_q;
+    it.rsp_way          = rsp_way_q;
+    it.rsp_entry        = rsp_entry_q;
+    it.rsp_victim_valid = rsp_victim_valid_q;
+    it.rsp_victim_addr  = rsp_victim_addr_q;
+    it.rsp_victim_entry = rsp_victim_entry_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROTOCOL ERRORS
+  // ---------------------------------------------------------------------------
+  // Dropped requests: a lookup into a busy slot, a write that does not match
+  // its pin, a move from an empty slot or into a busy one, and the release of
+  // a reservation over a valid line. When two meet in
+  // one cycle only the first in that order is logged.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err <= '0;
+    end else begin
+      err.valid  <= s2_drop || (check_valid_q && !check_ok) || (move_go && !move_ok);
+      err.code   <= ERR_NO_ENTRY;
+      err.source <= SRC_FILTER;
+      if (s2_drop) begin
+        err.addr <= {s2_tag, s2_set};
+      end else if (check_valid_q && !check_ok) begin
+        err.addr <= {check_tag_q, check_set_q};
+      end else begin
+        err.addr <= move_addr;
+      end
+    end
+  end
+
+endmodule
