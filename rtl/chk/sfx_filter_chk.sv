@@ -140,27 +140,29 @@ module sfx_filter_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_ways))
   else $error("sfx_filter_chk: line hits in more than one way (%b)", hit_ways);
 
-  // one slot per line and one slot per way, checked where a pin is taken
+  // pins of one line share its way and a pinned way holds one line, checked
+  // where a pin is taken; a foreign snoop may pin a line that an inbound
+  // writeback already holds, so a line can have two slots
   always @(posedge clk) begin
     if (rst_n && commit) begin
       for (int s = 0; s < PIN_SLOTS; s++) begin
         if (slot_valid[s] && PIN_W'(s) != commit_pin && slot_set[s] == commit_set) begin
-          a_one_slot_per_line :
-          assert (slot_tag[s] != commit_tag)
+          a_line_one_way :
+          assert (slot_tag[s] != commit_tag || slot_way[s] == commit_way)
           else
             $error(
-                "sfx_filter_chk: line %h pinned by slots %0d and %0d",
+                "sfx_filter_chk: line %h pinned in two ways by slots %0d and %0d",
                 {
                   commit_tag, commit_set
                 },
                 s,
                 commit_pin
             );
-          a_one_slot_per_way :
-          assert (slot_way[s] != commit_way)
+          a_way_one_line :
+          assert (slot_way[s] != commit_way || slot_tag[s] == commit_tag)
           else
             $error(
-                "sfx_filter_chk: set %0d way %0d pinned by slots %0d and %0d",
+                "sfx_filter_chk: set %0d way %0d pinned for two lines by slots %0d and %0d",
                 commit_set,
                 commit_way,
                 s,
