@@ -1,0 +1,8 @@
+-f rtl/sfx_duo.f
+-f rtl/sfx_chk.f
+-f rtl/sfx_macros.f
++incdir+dv/sys
+dv/sys/tb_sys_pkg.sv
+dv/sys/tb_phy.sv
+dv/sys/tb_link_mon.sv
+dv/sys/tb_sys.sv

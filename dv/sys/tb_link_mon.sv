@@ -1,0 +1,95 @@
+module tb_link_mon
+  import sfx_pkg::*;
+  import tb_sys_pkg::*;
+#(
+    parameter string NAME = "link"
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              valid,
+    input logic [FLIT_W-1:0] flit
+);
+  longint slots;
+  longint data_first;  // data flits sent for the first time
+  longint replayed;
+  longint flits[4];
+  longint sent_vc[VCS];  // messages sent for the first time, by VC
+  longint returned_vc[VCS];  // credits returned in first-time flits, by VC
+  longint back_invalidations;
+  int next_seq;
+  bit want_beat1;  // the second flit of a line must follow the first
+  tag_t beat1_tag;
+
+  function automatic void clear();
+    slots = 0;
+    data_first = 0;
+    replayed = 0;
+    back_invalidations = 0;
+    next_seq = 0;
+    want_beat1 = 0;
+    for (int k = 0; k < 4; k++) flits[k] = 0;
+    for (int k = 0; k < VCS; k++) begin
+      sent_vc[k] = 0;
+      returned_vc[k] = 0;
+    end
+  endfunction
+
+  initial clear();
+
+  always @(posedge clk) begin
+    flit_trailer_t trailer;
+    flit_hdr_t header;
+    logic [FLIT_PAYLOAD_W-1:0] payload;
+    bit first;
+    int behind;
+    data_tag_t data_tag;
+    if (!rst_n) begin
+      clear();
+    end else begin
+      slots++;
+      if (valid) begin
+        trailer = flit[FLIT_W-1:FLIT_PAYLOAD_W];
+        payload = flit[FLIT_PAYLOAD_W-1:0];
+        flits[trailer.kind]++;
+        if (trailer.crc !== tb_crc16({flit[FLIT_PAYLOAD_W+31:FLIT_PAYLOAD_W], payload}))
+          tb_error($sformatf("%s: transmitted flit with a bad CRC (kind %0d seq %0d)", NAME, trailer.kind, trailer.seq));
+        if (trailer.kind == FLIT_IDLE || trailer.kind == FLIT_LINK) begin
+          if (trailer.credit_count != 0 || trailer.credit_vc != 0 || trailer.seq != 0)
+            tb_error($sformatf("%s: credits or seq in an unsequenced flit (kind %0d)", NAME, trailer.kind));
+        end else begin
+          first = int'(trailer.seq) == next_seq;
+          behind = (next_seq - int'(trailer.seq) + 128) % 128;
+          if (first) begin
+            if (want_beat1 && trailer.kind != FLIT_DATA)
+              tb_error($sformatf("%s: a control flit split the data flits to tag %h", NAME, beat1_tag));
+            next_seq = (next_seq + 1) % 128;
+            returned_vc[trailer.credit_vc] += trailer.credit_count;
+            if (trailer.kind == FLIT_DATA) begin
+              data_first++;
+              sent_vc[VC_DAT]++;
+              data_tag = trailer.kind_field;
+              if (want_beat1 && (!data_tag.beat || data_tag.tag != beat1_tag))
+                tb_error($sformatf("%s: second flit of the line to tag %h did not follow the first", NAME, beat1_tag));
+              if (!want_beat1 && data_tag.beat)
+                tb_error($sformatf("%s: data flit beat 1 to tag %h sent first", NAME, data_tag.tag));
+              want_beat1 = !data_tag.beat;
+              beat1_tag = data_tag.tag;
+            end else begin
+              if (payload[255:252] != 0) tb_error($sformatf("%s: control flit bits 255:252 set", NAME));
+              for (int h = 0; h < HDRS_PER_FLIT; h++) begin
+                header = payload[h*HDR_W+:HDR_W];
+                if (header.valid) sent_vc[header.vc]++;
+                if (header.valid && header.vc == VC_SNP && header.op == LSNP_INV && header.src_tag.space == TAG_EVICT)
+                  back_invalidations++;
+              end
+            end
+          end else if (behind >= 1 && behind <= REPLAY_DEPTH) begin
+            replayed++;
+          end else begin
+            tb_error($sformatf("%s: sequence %0d out of order, next new is %0d", NAME, trailer.seq, next_seq));
+          end
+        end
+      end
+    end
+  end
+endmodule

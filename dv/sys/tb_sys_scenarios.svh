@@ -1,0 +1,467 @@
+// DIRECTED FLOWS
+task automatic run_script(input string what);
+  wait_idle(tb_cfg::drain_limit, what);
+endtask
+
+task automatic test_rd_shared_remote();
+  line_addr_t line;
+  for (int k = 0; k < 8; k++) begin
+    line = home_line(1, 100 + k);
+    script(0, k, 0, line);
+    run_script("first remote read");
+    expect_state(0, k, line, ST_E);
+    script(0, k + 8, 0, line);
+    run_script("second remote read");
+    expect_state(0, k, line, ST_S);
+    expect_state(0, k + 8, line, ST_S);
+    script(1, k, 0, line);
+    run_script("home read");
+    expect_state(1, k, line, ST_S);
+  end
+endtask
+
+task automatic test_rd_own_remote();
+  line_addr_t line;
+  for (int k = 0; k < 8; k++) begin
+    line = home_line(1, 200 + k);
+    script(0, k, 1, line);
+    run_script("remote RdOwn");
+    expect_state(0, k, line, ST_M);
+    script(1, k, 0, line);
+    run_script("home read of a remote owner");
+    expect_state(0, k, line, ST_O);
+    expect_state(1, k, line, ST_S);
+    script(0, k + 8, 1, line);
+    run_script("second remote RdOwn");
+    expect_state(0, k, line, ST_I);
+    expect_state(1, k, line, ST_I);
+    expect_state(0, k + 8, line, ST_M);
+  end
+endtask
+
+task automatic test_upgrade_remote();
+  line_addr_t line;
+  for (int k = 0; k < 8; k++) begin
+    line = home_line(1, 300 + k);
+    script(0, k, 0, line);
+    run_script("read");
+    script(0, k + 8, 0, line);
+    script(1, k, 0, line);
+    run_script("sharers");
+    script(0, k, 1, line);
+    run_script("upgrade");
+    expect_state(0, k, line, ST_M);
+    expect_state(0, k + 8, line, ST_I);
+    expect_state(1, k, line, ST_I);
+  end
+endtask
+
+task automatic test_wb_remote();
+  for (int a = 0; a < 4; a++) agent(0, a).capacity = 2;
+  for (int k = 0; k < 24; k++) script(0, k % 4, 1, home_line(1, 400 + k));
+  run_script("dirty lines");
+  for (int k = 0; k < 24; k++) script(1, k % 8, 0, home_line(1, 400 + k));
+  for (int k = 0; k < 24; k++) script(0, 8 + k % 8, 0, home_line(1, 400 + k));
+  run_script("read back");
+  if (fabric[1].home.wbs_done == 0) tb_error("no writeback reached the home agent");
+endtask
+
+// DR-6: a writeback of the owned copy from a socket that is only a sharer.
+task automatic test_dr6_owner_writeback();
+  line_addr_t line;
+  agent(0, 0).capacity = 1;
+  for (int k = 0; k < 8; k++) begin
+    line = home_line(1, 500 + k);
+    script(0, 0, 1, line);
+    run_script("owner");
+    script(0, 1, 0, line);
+    run_script("second reader in the owner socket");
+    expect_state(0, 0, line, ST_O);
+    script(0, 0, 0, home_line(1, 600 + k));
+    run_script("eviction of the O copy");
+    script(1, 2, 1, line);
+    run_script("home RdOwn");
+    expect_state(0, 1, line, ST_I);
+    script(0, 1, 0, line);
+    run_script("stale reader");
+  end
+endtask
+
+task automatic test_home_snoop_remote_owner();
+  line_addr_t line;
+  for (int k = 0; k < 8; k++) begin
+    line = home_line(1, 700 + k);
+    script(0, k, 1, line);
+    run_script("remote owner");
+    script(1, k, 0, line);
+    run_script("home read");
+    script(1, k + 8, 1, line);
+    run_script("home write");
+    expect_state(0, k, line, ST_I);
+    expect_state(1, k + 8, line, ST_M);
+  end
+endtask
+
+task automatic test_err_unmapped();
+  script(0, 0, 0, unmapped_line(1));
+  script(0, 1, 1, unmapped_line(2));
+  script(1, 0, 0, unmapped_line(3));
+  script(1, 1, 1, unmapped_line(4));
+  run_script("unmapped accesses");
+  if (agent(0, 0).error_done != 1 || agent(0, 1).error_done != 1 || agent(1, 0).error_done != 1 ||
+      agent(1, 1).error_done != 1)
+    tb_error("unmapped accesses did not all complete with an error");
+  script(0, 0, 0, home_line(1, 800));
+  run_script("access after the errors");
+endtask
+
+task automatic test_same_line_burst();
+  line_addr_t line;
+  for (int round = 0; round < 8; round++) begin
+    line = home_line(round % 2 == 0 ? 1 : 0, 900 + round);
+    for (int a = 0; a < REQUESTERS; a++) script(round % 2, a, (a + round) % 3 == 0, line);
+    run_script("same-line burst");
+    for (int a = 0; a < REQUESTERS; a++) script(1 - round % 2, a, a % 4 == 0, line);
+    run_script("same-line burst from the home socket");
+  end
+endtask
+
+// DR-1 at the top level: a second request of the line is timed around the
+// owner's CompAck, which leaves the agent a fixed time after its grant.
+task automatic test_dr1(input int first_offset, input int last_offset);
+  line_addr_t line;
+  int k;
+  tb_cfg::ack_delay_min = 8;
+  tb_cfg::ack_delay_max = 8;
+  k = 0;
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    for (int s = 0; s < SOCKETS; s++) begin
+      line = home_line(1 - s, 1000 + k);
+      k++;
+      script(s, 0, 1, line);
+      while (agent(s, 0).misses_done + agent(s, 0).error_done == 0 || agent(s, 0).miss.size() != 0) @(posedge clk);
+      repeat (8 + offset) @(posedge clk);
+      script(s, 1, offset % 2 == 0, line);
+      script(s, 2, 0, line);
+      run_script("request at retirement");
+      agent(s, 0).misses_done = 0;
+      agent(s, 0).error_done = 0;
+    end
+  end
+  tb_cfg::ack_delay_min = 0;
+  tb_cfg::ack_delay_max = 3;
+endtask
+
+// RANDOM TRAFFIC
+task automatic random_phase(input line_addr_t pool0[$], input line_addr_t pool1[$], input int issue_pm,
+                            input int store_pm, input int cycles);
+  random_traffic(0, 0, REQUESTERS, pool0, issue_pm, store_pm, -1);
+  random_traffic(1, 0, REQUESTERS, pool1, issue_pm, store_pm, -1);
+  repeat (cycles) @(posedge clk);
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "random phase");
+endtask
+
+function automatic void mix_pool(output line_addr_t pool[$], input int per_home);
+  pool.delete();
+  for (int k = 0; k < per_home; k++) begin
+    pool.push_back(shared_line(0, k));
+    pool.push_back(shared_line(1, k));
+  end
+endfunction
+
+function automatic void set_pool(output line_addr_t pool[$], input int home, input int set, input int lines);
+  pool.delete();
+  for (int k = 0; k < lines; k++) pool.push_back(set_line(home, set, k));
+endfunction
+
+task automatic test_random_mix(input int cycles);
+  line_addr_t pool[$];
+  mix_pool(pool, 24);
+  random_phase(pool, pool, 300, 300, cycles);
+endtask
+
+task automatic test_dr2_pin_inflight(input int cycles);
+  line_addr_t pool[$];
+  set_pool(pool, 1, 5, 40);
+  tb_cfg::ack_delay_max = 16;
+  random_traffic(0, 0, REQUESTERS, pool, 400, 200, -1);
+  random_traffic(1, 0, 4, pool, 100, 300, -1);
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic test_dr7_evict_stress(input int cycles);
+  line_addr_t pool[$];
+  set_pool(pool, 1, 7, 48);
+  random_traffic(0, 0, REQUESTERS, pool, 500, 700, -1);
+  random_traffic(1, 0, 8, pool, 100, 800, -1);
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic test_dr8_wb_cross_snoop(input int cycles);
+  line_addr_t pool[$];
+  for (int k = 0; k < 8; k++) pool.push_back(home_line(1, 1200 + k));
+  for (int a = 0; a < REQUESTERS; a++) agent(0, a).capacity = 1;
+  random_traffic(0, 0, REQUESTERS, pool, 300, 800, -1);
+  random_traffic(1, 0, REQUESTERS, pool, 100, 600, -1);
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic test_evict_vs_wb(input int cycles);
+  line_addr_t pool[$];
+  set_pool(pool, 1, 9, 40);
+  for (int a = 0; a < REQUESTERS; a++) agent(0, a).capacity = 2;
+  random_traffic(0, 0, REQUESTERS, pool, 400, 600, -1);
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic test_filter_stale_tag(input int cycles);
+  line_addr_t pool[$];
+  set_pool(pool, 1, 11, 20);
+  tb_cfg::ack_delay_min = 8;
+  tb_cfg::ack_delay_max = 16;
+  random_traffic(0, 0, REQUESTERS, pool, 300, 0, -1);
+  random_traffic(1, 0, 4, pool, 50, 500, -1);
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic test_wb_pull();
+  for (int a = 0; a < REQUESTERS; a++) begin
+    agent(0, a).capacity = 1;
+    for (int k = 0; k < 12; k++) script(0, a, 1, home_line(1, 1300 + a * 16 + k));
+  end
+  run_script("writebacks");
+  for (int a = 0; a < REQUESTERS; a++)
+    for (int k = 0; k < 12; k++) script(1, a, 0, home_line(1, 1300 + a * 16 + k));
+  run_script("read back at the home");
+  if (fabric[1].home.wbs_done < 100) tb_error($sformatf("only %0d writebacks reached the home agent", fabric[1].home.wbs_done));
+endtask
+
+task automatic test_snoop_cross_upgrade(input int cycles);
+  line_addr_t pool[$];
+  for (int k = 0; k < 4; k++) pool.push_back(home_line(1, 1600 + k));
+  for (int a = 0; a < REQUESTERS; a++) agent(0, a).capacity = 8;
+  random_traffic(0, 0, REQUESTERS, pool, 60, 400, -1);
+  random_traffic(1, 0, REQUESTERS, pool, 20, 500, -1);
+  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic test_evict_race_read(input int cycles);
+  line_addr_t pool[$];
+  set_pool(pool, 1, 13, 18);
+  random_traffic(0, 0, REQUESTERS, pool, 500, 0, -1);
+  repeat (cycles) @(posedge clk);
+endtask
+
+// Socket 0 gets no SNP credits from its fabric, and its reads of fresh remote
+// lines must still complete. Each line is read once, because a second read of
+// a line that socket 0 owns needs a snoop there.
+task automatic test_class_out_of_credit(input int cycles);
+  line_addr_t pool[$];
+  longint done_before;
+  longint done;
+  fabric[0].egress_hold[CLASS_SNP] = 1;
+  fabric[1].egress_hold[CLASS_WB] = 1;
+  for (int a = 0; a < REQUESTERS; a++) begin
+    pool.delete();
+    for (int k = 0; k < 1024; k++) pool.push_back(home_line(1, 4096 + a * 1024 + k));
+    agent(0, a).pool = pool;
+    agent(0, a).sequential = 1;
+    agent(0, a).issue_pm = 500;
+    agent(0, a).store_pm = 0;
+    agent(0, a).budget = 1000;
+  end
+  done_before = 0;
+  for (int a = 0; a < REQUESTERS; a++) done_before += agent(0, a).misses_done;
+  repeat (cycles) @(posedge clk);
+  done = -done_before;
+  for (int a = 0; a < REQUESTERS; a++) done += agent(0, a).misses_done;
+  $display("class_out_of_credit: %0d remote reads completed with the SNP and WB classes held", done);
+  if (done < 16 * 20) tb_error("remote reads stalled while one class was out of credit");
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "reads with held classes");
+  fabric[0].egress_hold[CLASS_SNP] = 0;
+  fabric[1].egress_hold[CLASS_WB] = 0;
+  test_random_mix(cycles);
+endtask
+
+task automatic test_platform_reset_traffic(input int cycles);
+  logic [31:0] value[SOCKETS];
+  begin
+    line_addr_t pool[$];
+    mix_pool(pool, 24);
+    random_traffic(0, 0, REQUESTERS, pool, 300, 300, -1);
+    random_traffic(1, 0, REQUESTERS, pool, 300, 300, -1);
+  end
+  repeat (cycles) @(posedge clk);
+  do_reset(1, 20);
+  script(0, 0, 1, home_line(0, 2000));
+  script(1, 0, 1, home_line(1, 2000));
+  fork
+    apb_read(0, 12'h000, value[0]);
+    apb_read(1, 12'h000, value[1]);
+  join
+  for (int s = 0; s < SOCKETS; s++)
+    if (value[s] !== ID_VALUE) tb_error($sformatf("socket %0d: ID read in the first cycle after reset gave %h", s, value[s]));
+  bring_up();
+  test_random_mix(cycles);
+endtask
+
+// TARGETS
+// Socket 0 reads distinct lines homed at socket 1 as fast as it can. Data
+// flows from socket 1 to socket 0.
+function automatic void saturating_reads(bit evicting, int budget);
+  line_addr_t pool[$];
+  int k;
+  for (int a = 0; a < REQUESTERS; a++) begin
+    pool.delete();
+    for (int j = 0; j < 4096; j++) begin
+      k = j * REQUESTERS + a;
+      if (evicting) pool.push_back(set_line(1, k % 64, k / 64));
+      else pool.push_back(home_line(1, 65536 + k));
+    end
+    agent(0, a).pool = pool;
+    agent(0, a).sequential = 1;
+    agent(0, a).cursor = 0;
+    agent(0, a).issue_pm = 1000;
+    agent(0, a).store_pm = 0;
+    agent(0, a).max_out = 8;
+    agent(0, a).budget = budget;
+  end
+endfunction
+
+localparam int Window = 20000;
+
+// The fresh window starts after the first 64 data flits. The evicting window
+// starts once every read of an interval costs a back-invalidation.
+task automatic measure_efficiency(input string name, input bit evicting);
+  longint data0;
+  longint slots0;
+  longint bi0;
+  real efficiency;
+  int waited;
+  waited = 0;
+  while (u_mon10.data_first < 64) begin
+    @(posedge clk);
+    if (++waited > tb_cfg::drain_limit) $fatal(1, "%s: fewer than 64 data flits after %0d cycles", name, waited);
+  end
+  if (evicting) begin
+    do begin
+      data0 = u_mon10.data_first;
+      bi0 = u_mon10.back_invalidations;
+      repeat (1000) @(posedge clk);
+      waited += 1000;
+      if (waited > tb_cfg::drain_limit) $fatal(1, "%s: filter not evicting after %0d cycles", name, waited);
+    end while (2 * (u_mon10.back_invalidations - bi0) < u_mon10.data_first - data0);
+    $display("%s: evicting steady state from cycle %0d", name, tb_cfg::now);
+  end
+  data0 = u_mon10.data_first;
+  slots0 = u_mon10.slots;
+  bi0 = u_mon10.back_invalidations;
+  repeat (Window) @(posedge clk);
+  efficiency = 100.0 * real'(u_mon10.data_first - data0) / real'(u_mon10.slots - slots0);
+  $display("%s: link slot efficiency %0.2f %% over %0d slots (%0d first-time data flits, %0d back-invalidations, PHY latency %0d)",
+           name, efficiency, u_mon10.slots - slots0, u_mon10.data_first - data0, u_mon10.back_invalidations - bi0,
+           tb_phy_cfg::latency);
+  if (efficiency < 85.0) tb_error($sformatf("%s: link slot efficiency %0.2f %% is below the 85 %% target", name, efficiency));
+endtask
+
+task automatic test_skew(input int reads);
+  longint start;
+  longint finish[REQUESTERS];
+  longint longest;
+  longint shortest;
+  real skew;
+  saturating_reads(0, reads);
+  start = tb_cfg::now;
+  wait_idle(tb_cfg::drain_limit, "skew run");
+  longest = 0;
+  shortest = 64'h7FFF_FFFF_FFFF;
+  for (int a = 0; a < REQUESTERS; a++) begin
+    finish[a] = agent(0, a).last_done - start;
+    if (agent(0, a).misses_done != reads) tb_error($sformatf("agent 0/%0d did %0d reads, expected %0d", a, agent(0, a).misses_done, reads));
+    if (finish[a] > longest) longest = finish[a];
+    if (finish[a] < shortest) shortest = finish[a];
+  end
+  skew = real'(longest - shortest) / real'(longest);
+  $display("skew_16: execution skew %0.4f (Tmin %0d, Tmax %0d cycles, %0d reads per requester)", skew, shortest, longest,
+           reads);
+  if (skew > 0.02) tb_error($sformatf("skew_16: execution skew %0.4f is above the 0.02 target", skew));
+endtask
+
+// The monitor's CRC must give the worked values of the specification.
+function automatic void crc_self_test();
+  logic [FLIT_W-1:0] flit;
+  flit = '0;
+  if (tb_crc16('0) != 16'h8135) $fatal(1, "monitor CRC of zero bits is %h", tb_crc16('0));
+  flit = 304'h4BE00000FE000000000000000000000000000000000000000000000000000000000000000000;
+  if (tb_crc16(flit[CRC_MSG_W-1:0]) != flit[FLIT_W-1-:CRC_W]) $fatal(1, "monitor CRC fails on the idle flit example");
+  flit = 304'hBC4E418B06161F1E1D1C1B1A191817161514131211100F0E0D0C0B0A09080706050403020100;
+  if (tb_crc16(flit[CRC_MSG_W-1:0]) != flit[FLIT_W-1-:CRC_W]) $fatal(1, "monitor CRC fails on the data flit example");
+endfunction
+
+// TEST SELECTION
+initial begin
+  string test;
+  int seed;
+  int cycles;
+  ref_model = new();
+  for (int s = 0; s < SOCKETS; s++) fabric[s] = new(s, ref_model);
+  if (!$value$plusargs("test=%s", test)) test = "random_mix";
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  if ($value$plusargs("phy_latency=%d", tb_phy_cfg::latency)) ;
+  if ($value$plusargs("error_ppm=%d", tb_phy_cfg::error_ppm)) ;
+  if ($value$plusargs("verbose=%d", tb_cfg::verbose)) ;
+  if ($value$plusargs("max_errors=%d", tb_cfg::max_errors)) ;
+  if ($value$plusargs("trace_line=%h", tb_cfg::trace_line)) ;
+  if (tb_phy_cfg::latency < 2 || tb_phy_cfg::latency > PHY_LATENCY_MAX) $fatal(1, "PHY latency out of range");
+  tb_rng::seed(longint'(seed));
+  default_map();
+  if ($value$plusargs("quantum=%d", quantum)) ;
+
+  // Completion bound Treq of the interface specification, section Completion
+  // bound. Tests whose requesters never share a line use N_R = 1 and N_H = 0.
+  if (tb_phy_cfg::error_ppm != 0) tb_cfg::request_bound = 38764680;
+  else if (tb_phy_cfg::latency > 12) tb_cfg::request_bound = 3728680;
+  if (test == "eff_fresh" || test == "eff_evicting" || test == "skew_16") tb_cfg::request_bound = 24964;
+  crc_self_test();
+  $display("test %s seed %0d", test, seed);
+  do_reset(1, 10);
+  bring_up();
+  case (test)
+    "rd_shared_remote": test_rd_shared_remote();
+    "rd_own_remote": test_rd_own_remote();
+    "upgrade_remote": test_upgrade_remote();
+    "wb_remote": test_wb_remote();
+    "dr6_owner_writeback": test_dr6_owner_writeback();
+    "home_snoop_remote_owner": test_home_snoop_remote_owner();
+    "err_unmapped": test_err_unmapped();
+    "same_line_burst": test_same_line_burst();
+    "dr1_retire_same_cycle": test_dr1(-4, 4);
+    "dr1_retire_cycle_before": test_dr1(-12, -3);
+    "dr2_pin_inflight": test_dr2_pin_inflight(cycles);
+    "dr7_evict_stress": test_dr7_evict_stress(cycles);
+    "dr8_wb_cross_snoop": test_dr8_wb_cross_snoop(cycles);
+    "evict_vs_wb": test_evict_vs_wb(cycles);
+    "filter_stale_tag": test_filter_stale_tag(cycles);
+    "wb_pull": test_wb_pull();
+    "snoop_cross_upgrade": test_snoop_cross_upgrade(cycles);
+    "evict_race_read": test_evict_race_read(cycles);
+    "class_out_of_credit": test_class_out_of_credit(cycles);
+    "random_bit_errors": test_random_mix(cycles);
+    "platform_reset_traffic": test_platform_reset_traffic(cycles);
+    "random_mix": test_random_mix(cycles);
+    "eff_fresh", "eff_max_latency": begin
+      saturating_reads(0, -1);
+      measure_efficiency(test, 0);
+    end
+    "eff_evicting": begin
+      saturating_reads(1, -1);
+      measure_efficiency(test, 1);
+    end
+    "skew_16": test_skew(100);
+    default: $fatal(1, "unknown test %s", test);
+  endcase
+  finish_test(tb_cfg::drain_limit);
+end

@@ -1,0 +1,160 @@
+// LINES
+function automatic line_addr_t home_line(int home, int k);
+  return tb_line_in_block(home * 256 + k / 16384, k % 16384);
+endfunction
+
+function automatic line_addr_t shared_line(int home, int k);
+  return tb_line_in_block(32'h200 + home, k % 16384);
+endfunction
+
+// Lines with equal low bits share a filter set.
+function automatic line_addr_t set_line(int home, int set, int k);
+  return tb_line_in_block(home * 256, 0) + line_addr_t'(k) * FILTER_SETS + line_addr_t'(set);
+endfunction
+
+function automatic line_addr_t unmapped_line(int k);
+  return tb_line_in_block(32'h300, k);
+endfunction
+
+function automatic void default_map();
+  for (int r = 0; r < ADDR_RANGES; r++) tb_cfg::map[r] = '0;
+  tb_cfg::map[0] = '{valid: 1'b1, home: 2'd0, base: 28'h000, limit: 28'h0FF};
+  tb_cfg::map[1] = '{valid: 1'b1, home: 2'd1, base: 28'h100, limit: 28'h1FF};
+  tb_cfg::map[2] = '{valid: 1'b1, home: 2'd0, base: 28'h200, limit: 28'h200};
+  tb_cfg::map[3] = '{valid: 1'b1, home: 2'd1, base: 28'h201, limit: 28'h201};
+endfunction
+
+// RESET AND BRING-UP
+int quantum = 0;  // 0 keeps the reset value of ROTATE_QUANTUM
+
+task automatic do_reset(input bit platform, input int cycles);
+  fabric_run = 0;
+  rst_platform = platform;
+  rst_n = 0;
+  for (int s = 0; s < SOCKETS; s++) begin
+    fabric[s].reset();
+    link_up[s] = 1;
+  end
+  if (platform) ref_model.reset_all();
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1;
+  fabric_run = 1;
+endtask
+
+// The filter clears its 2048 rows after reset and grants no link REQ credits
+// before, so traffic waits well past the sweep.
+task automatic bring_up();
+  fork
+    program_bridge(0, quantum);
+    program_bridge(1, quantum);
+  join
+  repeat (2200) @(posedge clk);
+endtask
+
+// AGENT CONTROL
+function automatic tb_cache_agent agent(int s, int a);
+  return fabric[s].agent[a];
+endfunction
+
+function automatic void random_traffic(int s, int first, int count, line_addr_t pool[$], int issue_pm, int store_pm,
+                                       int budget);
+  for (int a = first; a < first + count; a++) begin
+    agent(s, a).pool = pool;
+    agent(s, a).issue_pm = issue_pm;
+    agent(s, a).store_pm = store_pm;
+    agent(s, a).budget = budget;
+    agent(s, a).sequential = 0;
+  end
+endfunction
+
+function automatic void stop_traffic();
+  for (int s = 0; s < SOCKETS; s++)
+    for (int a = 0; a < REQUESTERS; a++) begin
+      agent(s, a).budget = 0;
+      agent(s, a).issue_pm = 0;
+    end
+endfunction
+
+function automatic void script(int s, int a, bit store, line_addr_t line);
+  tb_op_t op;
+  op.store = store;
+  op.line = line;
+  agent(s, a).script.push_back(op);
+endfunction
+
+function automatic bit all_idle();
+  for (int s = 0; s < SOCKETS; s++) begin
+    if (!fabric[s].idle()) return 0;
+    for (int a = 0; a < REQUESTERS; a++) if (agent(s, a).script.size() != 0 || agent(s, a).budget != 0) return 0;
+  end
+  return 1;
+endfunction
+
+task automatic wait_idle(input int limit, input string what);
+  int waited;
+  waited = 0;
+  while (!all_idle()) begin
+    @(posedge clk);
+    waited++;
+    if (waited > limit) begin
+      for (int s = 0; s < SOCKETS; s++)
+        for (int a = 0; a < REQUESTERS; a++)
+          if (!agent(s, a).idle() || agent(s, a).script.size() != 0 || agent(s, a).budget != 0)
+            $display("agent %0d/%0d: %0d misses open, %0d writebacks, %0d script ops, budget %0d", s, a,
+                     agent(s, a).miss.size(), agent(s, a).wb.size(), agent(s, a).script.size(), agent(s, a).budget);
+      $fatal(1, "[%0d] %s: not idle after %0d cycles", tb_cfg::now, what, limit);
+    end
+  end
+endtask
+
+function automatic void expect_state(int s, int a, line_addr_t line, moesi_e state);
+  if (agent(s, a).state_of(line) != state)
+    tb_error($sformatf("agent %0d/%0d holds line %h in %s, expected %s", s, a, line,
+                       tb_state_name(agent(s, a).state_of(line)), tb_state_name(state)));
+endfunction
+
+// END OF TEST
+localparam int LinkCredits[VCS] = '{64, 32, 64, 64};
+
+function automatic void check_link_credits(string name, longint sent[VCS], longint returned[VCS]);
+  for (int v = 0; v < VCS; v++)
+    if (returned[v] != LinkCredits[v] + sent[v])
+      tb_error($sformatf("%s: VC %0d sent %0d messages, peer returned %0d credits, expected %0d", name, v, sent[v],
+                         returned[v], LinkCredits[v] + sent[v]));
+endfunction
+
+task automatic finish_test(input int drain_limit);
+  socket_t home;
+  longint total;
+  stop_traffic();
+  wait_idle(drain_limit, "drain");
+  repeat (400) @(posedge clk);
+  for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
+  check_link_credits("link 0->1", u_mon01.sent_vc, u_mon10.returned_vc);
+  check_link_credits("link 1->0", u_mon10.sent_vc, u_mon01.returned_vc);
+  foreach (ref_model.value[line]) begin
+    if (!tb_decode(line, home) || ref_model.dirty_somewhere(line)) continue;
+    if (fabric[int'(home)].home.read_memory(line) !== ref_model.value[line])
+      tb_error($sformatf("line %h: memory at socket %0d differs from the last written value", line, home));
+  end
+  for (int s = 0; s < SOCKETS; s++) begin
+    total = 0;
+    for (int a = 0; a < REQUESTERS; a++) total += agent(s, a).misses_done;
+    $display("socket %0d: %0d misses, home %0d reads %0d writebacks %0d cancels, bridge %0d requests %0d snoops", s,
+             total, fabric[s].home.reads_done, fabric[s].home.wbs_done, fabric[s].home.cancels,
+             fabric[s].bridge_requests, fabric[s].bridge_snoops);
+  end
+  $display("link 0->1: %0d data, %0d control, %0d idle, %0d link flits, %0d replayed, %0d corrupted by the PHY",
+           u_mon01.flits[FLIT_DATA], u_mon01.flits[FLIT_CONTROL], u_mon01.flits[FLIT_IDLE], u_mon01.flits[FLIT_LINK],
+           u_mon01.replayed, u_phy01.corrupted[0] + u_phy01.corrupted[1] + u_phy01.corrupted[2] + u_phy01.corrupted[3]);
+  $display("link 1->0: %0d data, %0d control, %0d idle, %0d link flits, %0d replayed, %0d corrupted by the PHY",
+           u_mon10.flits[FLIT_DATA], u_mon10.flits[FLIT_CONTROL], u_mon10.flits[FLIT_IDLE], u_mon10.flits[FLIT_LINK],
+           u_mon10.replayed, u_phy10.corrupted[0] + u_phy10.corrupted[1] + u_phy10.corrupted[2] + u_phy10.corrupted[3]);
+  $display("reference model: %0d reads checked, %0d state checks", ref_model.reads_checked, ref_model.state_checks);
+  if (ref_model.reads_checked == 0) tb_error("no read was checked");
+  if (tb_cfg::errors != 0) $fatal(1, "%0d testbench errors", tb_cfg::errors);
+  $display("TEST PASSED");
+  $finish;
+endtask
+
+`include "tb_sys_scenarios.svh"
