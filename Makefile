@@ -6,7 +6,7 @@ FILE_LIST := rtl/sfx_duo.f
 MACRO_LIST := rtl/sfx_macros.f
 VLT := rtl/lint/verilator.vlt
 ELAB_OUT := build/elab
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 
 .PHONY: all lint elab test model synth pnr
 

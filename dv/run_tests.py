@@ -9,7 +9,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build" / "sim"
+BUILD = ROOT / os.environ.get("SFX_BUILD", "build/sim")
 PASS_MARK = "TEST PASSED"
 
 
