@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+"""Apply each mutant of mutants.tsv to a copy of the repository and run its test."""
+import argparse
+import concurrent.futures as cf
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+
+
+def load(units):
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        row = dict(zip(["id", "unit", "file", "line", "kind", "old", "new", "testbench", "test"], fields))
+        if units is None or row["unit"] in units:
+            rows.append(row)
+    return rows
+
+
+def prepare(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # the line may have moved since the draw: take the nearest identical line
+        moved = [n + 1 for n, text in enumerate(lines) if text.strip() == row["old"]]
+        if not moved:
+            return None, "line gone"
+        number = min(moved, key=lambda n: abs(n - number))
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return copy, ""
+
+
+def run(row, timeout):
+    copy, why = prepare(row)
+    if copy is None:
+        return row, "LINE GONE", why
+    cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--tb", row["testbench"],
+           "--test", row["test"], "-j", "1", "--timeout", str(timeout)]
+    result = subprocess.run(cmd, cwd=copy, capture_output=True, text=True)
+    text = result.stdout
+    if "BUILD FAILED" in text:
+        return row, "NO BUILD", "does not build"
+    if "wall-clock time-out" in text:
+        return row, "TIMEOUT", "wall-clock time-out is not a kill"
+    if f"FAIL  {row['testbench']}/{row['test']}" in text:
+        return row, "KILLED", ""
+    if f"PASS  {row['testbench']}/{row['test']}" in text:
+        return row, "SURVIVED", ""
+    return row, "ERROR", text.strip().splitlines()[-1] if text.strip() else "no output"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="+")
+    parser.add_argument("-j", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600)
+    opts = parser.parse_args()
+    rows = load(opts.units)
+    if not rows:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+    killed = bad = 0
+    with cf.ThreadPoolExecutor(max_workers=opts.j) as pool:
+        for row, status, why in pool.map(lambda r: run(r, opts.timeout), rows):
+            print(f"{row['id']}  {status:9s} {row['unit']:13s} {row['file']}:{row['line']}  {why}")
+            if status == "KILLED":
+                killed += 1
+            else:
+                bad += 1
+    print(f"{killed} killed of {len(rows)}")
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
