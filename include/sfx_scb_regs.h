@@ -44,6 +44,12 @@
 #define SFX_STATUS_LINK_UP_MASK      0x0000001Cu
 #define SFX_STATUS_LINK_FATAL_SHIFT  5u
 #define SFX_STATUS_LINK_FATAL_MASK   0x000000E0u
+/* pm_state_e of link l in bits 17+2l:16+2l: 0 active, 1 standby, 2 sleep. */
+#define SFX_STATUS_LINK_PM_SHIFT(l)  (16u + 2u * (l))
+#define SFX_STATUS_LINK_PM_MASK(l)   (0x3u << SFX_STATUS_LINK_PM_SHIFT(l))
+#define SFX_PM_ACTIVE                0u
+#define SFX_PM_STANDBY               1u
+#define SFX_PM_SLEEP                 2u
 
 #define SFX_CTRL                     0x014u
 #define SFX_CTRL_PM_ENABLE           0x00000001u
@@ -139,5 +145,17 @@
 #define SFX_ADDR_MAP_ATTR_VALID      0x00000001u
 #define SFX_ADDR_MAP_ATTR_HOME_SHIFT 4u
 #define SFX_ADDR_MAP_ATTR_HOME_MASK  0x00000030u
+
+/* POWER COUNTERS */
+/*
+ * Count from reset and wrap at 2^32. Link l has a 32-byte block at
+ * 0x200 + 32l, and only the links of the build are mapped (link 0 in duo).
+ */
+#define SFX_LINK_BLOCK(l)            (0x200u + 32u * (l))
+#define SFX_LINK_SLEEP(l)            (SFX_LINK_BLOCK(l) + 0x0Cu)
+#define SFX_LINK_STANDBY(l)          (SFX_LINK_BLOCK(l) + 0x10u)
+/* Enabled group-cycles, summed over the 16 tracker groups of both trackers. */
+#define SFX_GROUP_ON                 0x280u
+#define SFX_CYCLES                   0x284u
 
 #endif

@@ -2,8 +2,8 @@
 module sfx_bridge
   import sfx_pkg::*;
 #(
-    parameter int SOCKETS = 2,
-    localparam int LINKS = SOCKETS - 1
+    parameter  int SOCKETS = 2,
+    localparam int LINKS   = SOCKETS - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,18 +11,18 @@ module sfx_bridge
     input socket_t socket_id,
 
     // FABRIC INGRESS
-    input  logic                  fab_req_in_valid,
-    input  fab_req_t              fab_req_in,
-    output logic [REQUESTERS-1:0] fab_req_in_credit,
-    input  logic                  fab_snp_in_valid,
-    input  fab_snp_t              fab_snp_in,
-    output logic                  fab_snp_in_credit,
-    input  logic                  fab_rsp_in_valid,
-    input  fab_rsp_t              fab_rsp_in,
-    output logic                  fab_rsp_in_credit,
-    input  logic                  fab_dat_in_valid,
-    input  fab_dat_t              fab_dat_in,
-    output logic                  fab_dat_in_credit,
+    input  logic                      fab_req_in_valid,
+    input  fab_req_t                  fab_req_in,
+    output logic     [REQUESTERS-1:0] fab_req_in_credit,
+    input  logic                      fab_snp_in_valid,
+    input  fab_snp_t                  fab_snp_in,
+    output logic                      fab_snp_in_credit,
+    input  logic                      fab_rsp_in_valid,
+    input  fab_rsp_t                  fab_rsp_in,
+    output logic                      fab_rsp_in_credit,
+    input  logic                      fab_dat_in_valid,
+    input  fab_dat_t                  fab_dat_in,
+    output logic                      fab_dat_in_credit,
 
     // FABRIC EGRESS
     output logic     fab_req_out_valid,
@@ -76,49 +76,216 @@ module sfx_bridge
   );
 
   // fabric port to units
-  sfx_stream_if #(.T(fab_snp_t)) fp_xs_snp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_rsp_t)) fp_ot_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_rsp_t)) fp_it_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_rsp_t)) fp_xs_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_dat_t)) fp_ot_dat (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_dat_t)) fp_it_dat (.clk(clk), .rst_n(rst_n));
+  sfx_stream_if #(
+      .T(fab_snp_t)
+  ) fp_xs_snp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) fp_ot_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) fp_it_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) fp_xs_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) fp_ot_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) fp_it_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // units to fabric port
-  sfx_stream_if #(.T(fab_req_t)) it_fp_req (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_req_t)) xs_fp_req (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_snp_t)) it_fp_snp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_rsp_t)) ot_fp_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_rsp_t)) it_fp_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_rsp_t)) xs_fp_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_dat_t)) ot_fp_dat (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_dat_t)) it_fp_dat (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(fab_dat_t)) xs_fp_dat (.clk(clk), .rst_n(rst_n));
+  sfx_stream_if #(
+      .T(fab_req_t)
+  ) it_fp_req (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_req_t)
+  ) xs_fp_req (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_snp_t)
+  ) it_fp_snp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) ot_fp_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) it_fp_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) xs_fp_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) ot_fp_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) it_fp_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) xs_fp_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // units to link switch
-  sfx_stream_if #(.T(link_msg_t)) ot_ls_req (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_msg_t)) xs_ls_snp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_msg_t)) ot_ls_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_msg_t)) it_ls_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_dat_t)) ot_ls_dat (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_dat_t)) it_ls_dat (.clk(clk), .rst_n(rst_n));
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) ot_ls_req (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) xs_ls_snp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) ot_ls_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) it_ls_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) ot_ls_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) it_ls_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // link switch to units; RSP and DAT are always accepted
-  sfx_stream_if #(.T(link_msg_t)) ls_it_req (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_msg_t)) ls_it_snp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_msg_t)) ls_ot_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_msg_t)) ls_it_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_msg_t)) ls_xs_rsp (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_dat_t)) ls_ot_dat (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_dat_t)) ls_it_dat (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(link_dat_t)) ls_xs_dat (.clk(clk), .rst_n(rst_n));
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) ls_it_req (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) ls_it_snp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) ls_ot_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) ls_it_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) ls_xs_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) ls_ot_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) ls_it_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) ls_xs_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // unit to unit
-  sfx_search_if ot_search (.clk(clk), .rst_n(rst_n));  // remote snoop entries into outbound
-  sfx_search_if xs_search (.clk(clk), .rst_n(rst_n));  // inbound into export snoops and evictions
-  sfx_stream_if #(.T(self_snoop_done_t)) xs_it_done (.clk(clk), .rst_n(rst_n));
-  sfx_stream_if #(.T(self_snoop_data_t)) it_xs_data (.clk(clk), .rst_n(rst_n));
-  sfx_filter_if filter_xs (.clk(clk), .rst_n(rst_n));
-  sfx_filter_if filter_it (.clk(clk), .rst_n(rst_n));
+  sfx_search_if ot_search (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );  // remote snoop entries into outbound
+  sfx_search_if xs_search (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );  // inbound into export snoops and evictions
+  sfx_stream_if #(
+      .T(self_snoop_done_t)
+  ) xs_it_done (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(self_snoop_data_t)
+  ) it_xs_data (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_filter_if filter_xs (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_filter_if filter_it (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // ---------------------------------------------------------------------------
   // SHARED STATUS
@@ -144,31 +311,43 @@ module sfx_bridge
   err_event_t err_link[LINKS];
 
   // link switch to link pairs, one element per link
-  logic      [LINKS-1:0] lk_tx_req_valid;
-  link_msg_t             lk_tx_req       [LINKS];
-  logic      [LINKS-1:0] lk_tx_req_ready;
-  logic      [LINKS-1:0] lk_tx_snp_valid;
-  link_msg_t             lk_tx_snp       [LINKS];
-  logic      [LINKS-1:0] lk_tx_snp_ready;
-  logic      [LINKS-1:0] lk_tx_rsp_valid;
-  link_msg_t             lk_tx_rsp       [LINKS];
-  logic      [LINKS-1:0] lk_tx_rsp_ready;
-  logic      [LINKS-1:0] lk_tx_dat_valid;
-  link_dat_t             lk_tx_dat       [LINKS];
-  logic      [LINKS-1:0] lk_tx_dat_ready;
-  logic      [LINKS-1:0] lk_rx_req_valid;
-  link_msg_t             lk_rx_req       [LINKS];
-  logic      [LINKS-1:0] lk_rx_req_ready;
-  logic      [LINKS-1:0] lk_rx_snp_valid;
-  link_msg_t             lk_rx_snp       [LINKS];
-  logic      [LINKS-1:0] lk_rx_snp_ready;
-  logic      [LINKS-1:0] lk_rx_rsp_valid;
-  link_msg_t             lk_rx_rsp       [LINKS];
-  logic      [LINKS-1:0] lk_rx_dat_valid;
-  link_dat_t             lk_rx_dat       [LINKS];
-  logic      [LINKS-1:0] lk_req_credit_return;
-  logic      [LINKS-1:0] lk_snp_credit_return;
-  logic      [LINKS-1:0] lk_busy;  // entries, credits or replay flits outstanding
+  logic [LINKS-1:0] lk_tx_req_valid;
+  link_msg_t lk_tx_req[LINKS];
+  logic [LINKS-1:0] lk_tx_req_ready;
+  logic [LINKS-1:0] lk_tx_snp_valid;
+  link_msg_t lk_tx_snp[LINKS];
+  logic [LINKS-1:0] lk_tx_snp_ready;
+  logic [LINKS-1:0] lk_tx_rsp_valid;
+  link_msg_t lk_tx_rsp[LINKS];
+  logic [LINKS-1:0] lk_tx_rsp_ready;
+  logic [LINKS-1:0] lk_tx_dat_valid;
+  link_dat_t lk_tx_dat[LINKS];
+  logic [LINKS-1:0] lk_tx_dat_ready;
+  logic [LINKS-1:0] lk_rx_req_valid;
+  link_msg_t lk_rx_req[LINKS];
+  logic [LINKS-1:0] lk_rx_req_ready;
+  logic [LINKS-1:0] lk_rx_snp_valid;
+  link_msg_t lk_rx_snp[LINKS];
+  logic [LINKS-1:0] lk_rx_snp_ready;
+  logic [LINKS-1:0] lk_rx_rsp_valid;
+  link_msg_t lk_rx_rsp[LINKS];
+  logic [LINKS-1:0] lk_rx_dat_valid;
+  link_dat_t lk_rx_dat[LINKS];
+  logic [LINKS-1:0] lk_req_credit_return;
+  logic [LINKS-1:0] lk_snp_credit_return;
+  logic [LINKS-1:0] lk_busy;  // entries, credits or replay flits outstanding
+
+  // link power
+  localparam int PM_UNITS = 6;  // unit streams into the link switch
+  logic [PM_UNITS-1:0] pm_switch_valid;
+  socket_t pm_switch_socket[PM_UNITS];  // destination of each offered message
+  logic [LINKS-1:0] pm_link_hold;
+  logic [LINKS-1:0] pm_link_wake;
+  pm_state_e pm_link_state[LINKS];
+  logic [31:0] pm_sleep_cycles[LINKS];
+  logic [31:0] pm_standby_cycles[LINKS];
+  logic [31:0] pm_group_on_cycles;
+  logic [31:0] pm_cycles;
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION
@@ -176,29 +355,34 @@ module sfx_bridge
   sfx_cfg #(
       .SOCKETS(SOCKETS)
   ) u_cfg (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rst_platform(rst_platform),
-      .socket_id   (socket_id),
-      .apb_psel    (apb_psel),
-      .apb_penable (apb_penable),
-      .apb_pwrite  (apb_pwrite),
-      .apb_paddr   (apb_paddr),
-      .apb_pwdata  (apb_pwdata),
-      .apb_prdata  (apb_prdata),
-      .apb_pready  (apb_pready),
-      .apb_pslverr (apb_pslverr),
-      .cfg         (cfg.cfg),
-      .filter_ready(filter_ready),
-      .link_up     (phy_link_up),
-      .link_fatal  (link_fatal),
-      .err_fp      (err_fp),
-      .err_ot      (err_ot),
-      .err_it      (err_it),
-      .err_xs      (err_xs),
-      .err_filter  (err_filter),
-      .err_link    (err_link),
-      .irq         (irq)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rst_platform       (rst_platform),
+      .socket_id          (socket_id),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_prdata         (apb_prdata),
+      .apb_pready         (apb_pready),
+      .apb_pslverr        (apb_pslverr),
+      .cfg                (cfg.cfg),
+      .filter_ready       (filter_ready),
+      .link_up            (phy_link_up),
+      .link_fatal         (link_fatal),
+      .link_pm            (pm_link_state),
+      .link_sleep_cycles  (pm_sleep_cycles),
+      .link_standby_cycles(pm_standby_cycles),
+      .group_on_cycles    (pm_group_on_cycles),
+      .cycles             (pm_cycles),
+      .err_fp             (err_fp),
+      .err_ot             (err_ot),
+      .err_it             (err_it),
+      .err_xs             (err_xs),
+      .err_filter         (err_filter),
+      .err_link           (err_link),
+      .irq                (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -343,15 +527,15 @@ module sfx_bridge
   // SHARER FILTER
   // ---------------------------------------------------------------------------
   sfx_sharer_filter u_sharer_filter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg.user),
-      .xs          (filter_xs.server),
-      .it          (filter_it.server),
-      .ready       (filter_ready),
-      .way_empty   (filter_way_empty),
-      .way_retain  (filter_way_retain_int),
-      .err         (err_filter)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg.user),
+      .xs        (filter_xs.server),
+      .it        (filter_it.server),
+      .ready     (filter_ready),
+      .way_empty (filter_way_empty),
+      .way_retain(filter_way_retain_int),
+      .err       (err_filter)
   );
 
   // ---------------------------------------------------------------------------
@@ -360,47 +544,47 @@ module sfx_bridge
   sfx_link_switch #(
       .SOCKETS(SOCKETS)
   ) u_link_switch (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .socket_id            (cfg.socket_id),
-      .ot_req               (ot_ls_req.dst),
-      .xs_snp               (xs_ls_snp.dst),
-      .ot_rsp               (ot_ls_rsp.dst),
-      .it_rsp               (it_ls_rsp.dst),
-      .ot_dat               (ot_ls_dat.dst),
-      .it_dat               (it_ls_dat.dst),
-      .it_req_in            (ls_it_req.src),
-      .it_snp_in            (ls_it_snp.src),
-      .ot_rsp_in            (ls_ot_rsp.src),
-      .it_rsp_in            (ls_it_rsp.src),
-      .xs_rsp_in            (ls_xs_rsp.src),
-      .ot_dat_in            (ls_ot_dat.src),
-      .it_dat_in            (ls_it_dat.src),
-      .xs_dat_in            (ls_xs_dat.src),
-      .req_credit_return    (req_credit_return),
-      .snp_credit_return    (snp_credit_return),
-      .tx_req_valid         (lk_tx_req_valid),
-      .tx_req               (lk_tx_req),
-      .tx_req_ready         (lk_tx_req_ready),
-      .tx_snp_valid         (lk_tx_snp_valid),
-      .tx_snp               (lk_tx_snp),
-      .tx_snp_ready         (lk_tx_snp_ready),
-      .tx_rsp_valid         (lk_tx_rsp_valid),
-      .tx_rsp               (lk_tx_rsp),
-      .tx_rsp_ready         (lk_tx_rsp_ready),
-      .tx_dat_valid         (lk_tx_dat_valid),
-      .tx_dat               (lk_tx_dat),
-      .tx_dat_ready         (lk_tx_dat_ready),
-      .rx_req_valid         (lk_rx_req_valid),
-      .rx_req               (lk_rx_req),
-      .rx_req_ready         (lk_rx_req_ready),
-      .rx_snp_valid         (lk_rx_snp_valid),
-      .rx_snp               (lk_rx_snp),
-      .rx_snp_ready         (lk_rx_snp_ready),
-      .rx_rsp_valid         (lk_rx_rsp_valid),
-      .rx_rsp               (lk_rx_rsp),
-      .rx_dat_valid         (lk_rx_dat_valid),
-      .rx_dat               (lk_rx_dat),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .socket_id             (cfg.socket_id),
+      .ot_req                (ot_ls_req.dst),
+      .xs_snp                (xs_ls_snp.dst),
+      .ot_rsp                (ot_ls_rsp.dst),
+      .it_rsp                (it_ls_rsp.dst),
+      .ot_dat                (ot_ls_dat.dst),
+      .it_dat                (it_ls_dat.dst),
+      .it_req_in             (ls_it_req.src),
+      .it_snp_in             (ls_it_snp.src),
+      .ot_rsp_in             (ls_ot_rsp.src),
+      .it_rsp_in             (ls_it_rsp.src),
+      .xs_rsp_in             (ls_xs_rsp.src),
+      .ot_dat_in             (ls_ot_dat.src),
+      .it_dat_in             (ls_it_dat.src),
+      .xs_dat_in             (ls_xs_dat.src),
+      .req_credit_return     (req_credit_return),
+      .snp_credit_return     (snp_credit_return),
+      .tx_req_valid          (lk_tx_req_valid),
+      .tx_req                (lk_tx_req),
+      .tx_req_ready          (lk_tx_req_ready),
+      .tx_snp_valid          (lk_tx_snp_valid),
+      .tx_snp                (lk_tx_snp),
+      .tx_snp_ready          (lk_tx_snp_ready),
+      .tx_rsp_valid          (lk_tx_rsp_valid),
+      .tx_rsp                (lk_tx_rsp),
+      .tx_rsp_ready          (lk_tx_rsp_ready),
+      .tx_dat_valid          (lk_tx_dat_valid),
+      .tx_dat                (lk_tx_dat),
+      .tx_dat_ready          (lk_tx_dat_ready),
+      .rx_req_valid          (lk_rx_req_valid),
+      .rx_req                (lk_rx_req),
+      .rx_req_ready          (lk_rx_req_ready),
+      .rx_snp_valid          (lk_rx_snp_valid),
+      .rx_snp                (lk_rx_snp),
+      .rx_snp_ready          (lk_rx_snp_ready),
+      .rx_rsp_valid          (lk_rx_rsp_valid),
+      .rx_rsp                (lk_rx_rsp),
+      .rx_dat_valid          (lk_rx_dat_valid),
+      .rx_dat                (lk_rx_dat),
       .link_req_credit_return(lk_req_credit_return),
       .link_snp_credit_return(lk_snp_credit_return)
   );
@@ -438,6 +622,9 @@ module sfx_bridge
         .rx_dat           (lk_rx_dat[l]),
         .req_credit_return(lk_req_credit_return[l]),
         .snp_credit_return(lk_snp_credit_return[l]),
+        .pm_hold          (pm_link_hold[l]),
+        .pm_wake          (pm_link_wake[l]),
+        .pm_state         (pm_link_state[l]),
         .phy_tx_valid     (phy_tx_valid[l]),
         .phy_tx_flit      (phy_tx_flit[l]),
         .phy_rx_valid     (phy_rx_valid[l]),
@@ -457,17 +644,45 @@ module sfx_bridge
   // ---------------------------------------------------------------------------
   // POWER MANAGER
   // ---------------------------------------------------------------------------
-  sfx_power_mgr u_power_mgr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg.user),
-      .ot_group_req(ot_group_req),
-      .ot_group_clk(ot_group_clk),
-      .it_group_req(it_group_req),
-      .it_group_clk(it_group_clk),
-      .way_empty   (filter_way_empty),
-      .way_retain_in(filter_way_retain_int),
-      .way_retain  (filter_way_retain)
+  assign pm_switch_valid = {
+    it_ls_dat.valid,
+    ot_ls_dat.valid,
+    it_ls_rsp.valid,
+    ot_ls_rsp.valid,
+    xs_ls_snp.valid,
+    ot_ls_req.valid
+  };
+  assign pm_switch_socket[0] = ot_ls_req.data.socket;
+  assign pm_switch_socket[1] = xs_ls_snp.data.socket;
+  assign pm_switch_socket[2] = ot_ls_rsp.data.socket;
+  assign pm_switch_socket[3] = it_ls_rsp.data.socket;
+  assign pm_switch_socket[4] = ot_ls_dat.data.socket;
+  assign pm_switch_socket[5] = it_ls_dat.data.socket;
+
+  sfx_power_mgr #(
+      .SOCKETS(SOCKETS)
+  ) u_power_mgr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg.user),
+      .ot_group_req   (ot_group_req),
+      .ot_group_clk   (ot_group_clk),
+      .it_group_req   (it_group_req),
+      .it_group_clk   (it_group_clk),
+      .way_empty      (filter_way_empty),
+      .way_retain_in  (filter_way_retain_int),
+      .way_retain     (filter_way_retain),
+      .fab_req_valid  (fab_req_in_valid),
+      .fab_req_addr   (fab_req_in.addr),
+      .switch_valid   (pm_switch_valid),
+      .switch_socket  (pm_switch_socket),
+      .link_pm        (pm_link_state),
+      .link_hold      (pm_link_hold),
+      .link_wake      (pm_link_wake),
+      .sleep_cycles   (pm_sleep_cycles),
+      .standby_cycles (pm_standby_cycles),
+      .group_on_cycles(pm_group_on_cycles),
+      .cycles         (pm_cycles)
   );
 
 endmodule

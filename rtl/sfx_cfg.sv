@@ -27,6 +27,13 @@ module sfx_cfg
     input logic [LINKS-1:0] link_up,
     input logic [LINKS-1:0] link_fatal,
 
+    // POWER
+    input pm_state_e        link_pm            [LINKS],
+    input logic      [31:0] link_sleep_cycles  [LINKS],
+    input logic      [31:0] link_standby_cycles[LINKS],
+    input logic      [31:0] group_on_cycles,
+    input logic      [31:0] cycles,
+
     // ERROR EVENTS
     input err_event_t err_fp,
     input err_event_t err_ot,
@@ -63,6 +70,16 @@ module sfx_cfg
   localparam logic [ADDR_W-1:0] REG_CRC_COUNT = 12'h054;
   localparam logic [ADDR_W-1:0] REG_IRQ_ENABLE = 12'h060;
   localparam logic [ADDR_W-1:0] REG_IRQ_STATUS = 12'h064;
+  localparam logic [ADDR_W-1:0] REG_GROUP_ON = 12'h280;
+  localparam logic [ADDR_W-1:0] REG_CYCLES = 12'h284;
+
+  // link counters: 32 bytes per link
+  localparam logic [ADDR_W-1:0] LINK_BASE = 12'h200;
+  localparam int LINK_STRIDE_W = 5;
+  localparam int LINK_INDEX_W = 2;
+  localparam int LINK_SPAN_W = LINK_INDEX_W + LINK_STRIDE_W;
+  localparam logic [LINK_STRIDE_W-1:0] LINK_FIELD_SLEEP = 5'h0C;
+  localparam logic [LINK_STRIDE_W-1:0] LINK_FIELD_STANDBY = 5'h10;
 
   // address map: 16 bytes per range, BASE, LIMIT and ATTR
   localparam logic [ADDR_W-1:0] MAP_BASE = 12'h100;
@@ -98,6 +115,8 @@ module sfx_cfg
   localparam int STATUS_ISOLATED = 1;
   localparam int STATUS_LINK_UP_LSB = 2;
   localparam int STATUS_LINK_FATAL_LSB = STATUS_LINK_UP_LSB + MAX_LINKS;
+  localparam int STATUS_LINK_PM_LSB = 16;
+  localparam int PM_STATE_W = $bits(pm_state_e);
   localparam int ATTR_VALID = 0;
   localparam int ATTR_HOME_LSB = 4;
   localparam int FIRST_SOURCE_LSB = 4;
@@ -148,6 +167,9 @@ module sfx_cfg
   logic map_hit;
   logic [MAP_INDEX_W-1:0] map_index;
   logic [1:0] map_field;
+  logic link_hit;
+  logic [LINK_INDEX_W-1:0] link_index;
+  logic [LINK_STRIDE_W-1:0] link_field;
   logic [31:0] read_data;
 
   assign access = apb_psel && apb_penable && !pready_q;
@@ -160,14 +182,22 @@ module sfx_cfg
   assign map_index = offset[MAP_STRIDE_W+:MAP_INDEX_W];
   assign map_field = offset[3:2];
 
+  // The power counters of a link sit in its 32-byte block. The other words
+  // of the block are not built here and stay unmapped.
+  assign link_index = offset[LINK_STRIDE_W+:LINK_INDEX_W];
+  assign link_field = offset[LINK_STRIDE_W-1:0];
+  assign link_hit = offset[ADDR_W-1:LINK_SPAN_W] == LINK_BASE[ADDR_W-1:LINK_SPAN_W]
+      && int'(link_index) < LINKS
+      && (link_field == LINK_FIELD_SLEEP || link_field == LINK_FIELD_STANDBY);
+
   always_comb begin
     case (offset)
       REG_ID, REG_VERSION, REG_BUILD, REG_SOCKET, REG_STATUS, REG_CTRL, REG_ROTATE_QUANTUM,
           REG_REPLAY_LIMIT, REG_BI_PACK_TIMEOUT, REG_FILTER_WAKE_DELAY, REG_STANDBY_IDLE,
           REG_SLEEP_IDLE, REG_ERR_STATUS, REG_ERR_FIRST, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI,
-          REG_ERR_COUNT, REG_CRC_COUNT, REG_IRQ_ENABLE, REG_IRQ_STATUS:
+          REG_ERR_COUNT, REG_CRC_COUNT, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_GROUP_ON, REG_CYCLES:
       mapped = 1'b1;
-      default: mapped = map_hit;
+      default: mapped = map_hit || link_hit;
     endcase
   end
 
@@ -192,6 +222,9 @@ module sfx_cfg
         read_data[STATUS_ISOLATED] = isolated_q;
         read_data[STATUS_LINK_UP_LSB+:LINKS] = link_up;
         read_data[STATUS_LINK_FATAL_LSB+:LINKS] = link_fatal;
+        for (int l = 0; l < LINKS; l++) begin
+          read_data[STATUS_LINK_PM_LSB+PM_STATE_W*l+:PM_STATE_W] = link_pm[l];
+        end
       end
       REG_CTRL: begin
         read_data[CTRL_PM_ENABLE] = pm_enable_q;
@@ -215,8 +248,17 @@ module sfx_cfg
       REG_CRC_COUNT: read_data = crc_count;
       REG_IRQ_ENABLE: read_data[ERR_BITS-1:0] = irq_enable_q;
       REG_IRQ_STATUS: read_data[ERR_BITS-1:0] = err_status;
+      REG_GROUP_ON: read_data = group_on_cycles;
+      REG_CYCLES: read_data = cycles;
       default: begin
-        if (map_hit) begin
+        if (link_hit) begin
+          for (int l = 0; l < LINKS; l++) begin
+            if (int'(link_index) == l) begin
+              read_data = link_field == LINK_FIELD_SLEEP ? link_sleep_cycles[l] :
+                  link_standby_cycles[l];
+            end
+          end
+        end else if (map_hit) begin
           case (map_field)
             MAP_FIELD_BASE: read_data[RANGE_ADDR_W-1:0] = map_q[map_index].base;
             MAP_FIELD_LIMIT: read_data[RANGE_ADDR_W-1:0] = map_q[map_index].limit;

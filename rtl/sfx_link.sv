@@ -1,4 +1,4 @@
-// One inter-socket link: transmitter, receiver and link state.
+// One inter-socket link: transmitter, receiver, link state and power state.
 module sfx_link
   import sfx_pkg::*;
 #(
@@ -39,6 +39,11 @@ module sfx_link
     input logic req_credit_return,
     input logic snp_credit_return,
 
+    // POWER
+    input  logic      pm_hold,  // tracker or snoop entries wait on the link
+    input  logic      pm_wake,  // a request or snoop for the link is on its way
+    output pm_state_e pm_state,
+
     // PHY
     output logic      phy_tx_valid,
     output flit_t     phy_tx_flit,
@@ -55,6 +60,20 @@ module sfx_link
 );
 
   localparam err_source_e SOURCE = err_source_e'(int'(SRC_LINK0) + LINK);
+  localparam int IDLE_W = 16;
+  localparam int RESEND_CYCLES = 2 * REPLAY_DEPTH;
+  localparam int RESEND_W = $clog2(RESEND_CYCLES);
+  localparam int PEER_OFFSET = 1 + LINK;
+
+  // power states
+  typedef enum logic [2:0] {
+    PM_ST_ACTIVE,    // normal operation
+    PM_ST_REQUEST,   // own entry request out, no new sequenced flits
+    PM_ST_WITHDRAW,  // own request withdrawn, normal operation
+    PM_ST_COMMIT,    // PHY asked for the target, waiting for the two-sided entry
+    PM_ST_LOW,       // PHY in standby or sleep
+    PM_ST_WAKE       // PHY asked for active, waiting for its acknowledgement
+  } pm_fsm_e;
 
   sfx_link_ctl_if ctl ();
 
@@ -65,6 +84,59 @@ module sfx_link
   logic crc_error;
   logic tx_busy;
   logic rx_busy;
+
+  logic tx_enable;
+  logic tx_valid;
+  logic lane_on;
+  logic seq_sent;
+  logic seq_seen;
+
+  pm_fsm_e pm_fsm;
+  pm_fsm_e pm_fsm_next;
+  pm_state_e pm_target;  // state of the handshake in progress, or of the PHY while low
+  pm_state_e pm_target_next;
+  logic pm_initiator;  // committed on the peer's acknowledgement
+  logic pm_initiator_next;
+  pm_state_e pm_req_q;
+  pm_state_e pm_req_next;
+  logic pm_req_settled;  // phy_pm_req unchanged since the last cycle
+  logic [IDLE_W-1:0] idle_count;
+  logic idle_restart;
+  logic [RESEND_W-1:0] resend_timer;
+  logic resend_due;
+  logic resend_clear;
+
+  logic pm_send_set;
+  link_ctl_e pm_send_ctl;
+  pm_state_e pm_send_state;
+  logic pm_flit_send;  // handshake flit waiting
+  link_ctl_e pm_flit_ctl;
+  pm_state_e pm_flit_state;
+  logic pm_flit_sent;
+
+  logic pm_rx_valid;  // handshake flit with a good CRC
+  link_ctl_e pm_rx_ctl;
+  pm_state_e pm_rx_state;
+  logic rx_pm_req;
+  logic rx_pm_ack;
+  logic rx_pm_nak;
+  logic rx_pm_wake;
+  logic rx_target_ok;
+
+  socket_t peer_socket;
+  logic own_wins;  // the lower socket's request wins a crossing
+  logic work;  // a message wants the link
+  logic sleep_due;
+  logic standby_due;
+  logic pm_due;
+  pm_state_e due_target;
+  logic quiet;  // entry conditions hold at this end
+  logic ack_ok;
+  logic promote;
+  logic leave_low;
+  logic pm_tx_on;  // the PHY carries flits
+  logic pm_seq_stop;  // no new sequenced flit
+  logic pm_entry;  // the PHY has just entered standby or sleep
 
   // ---------------------------------------------------------------------------
   // LINK STATE
@@ -85,9 +157,6 @@ module sfx_link
       end
     end
   end
-
-  // Power states are not built yet, so the PHY is always asked to stay active.
-  assign phy_pm_req = PM_ACTIVE;
 
   // ---------------------------------------------------------------------------
   // ERRORS
@@ -121,7 +190,7 @@ module sfx_link
   ) u_tx (
       .clk              (clk),
       .rst_n            (rst_n),
-      .enable           (enable),
+      .enable           (tx_enable),
       .filter_ready     (filter_ready),
       .replay_limit     (cfg.replay_limit),
       .bi_pack_timeout  (cfg.bi_pack_timeout),
@@ -140,7 +209,13 @@ module sfx_link
       .req_credit_return(req_credit_return),
       .snp_credit_return(snp_credit_return),
       .ctl              (ctl.tx),
-      .phy_tx_valid     (phy_tx_valid),
+      .seq_stop         (pm_seq_stop),
+      .pm_send          (pm_flit_send),
+      .pm_ctl           (pm_flit_ctl),
+      .pm_state         (pm_flit_state),
+      .pm_sent          (pm_flit_sent),
+      .seq_sent         (seq_sent),
+      .phy_tx_valid     (tx_valid),
       .phy_tx_flit      (phy_tx_flit),
       .replay_limit_hit (replay_limit_hit),
       .busy             (tx_busy)
@@ -165,14 +240,279 @@ module sfx_link
       .rx_dat_valid(rx_dat_valid),
       .rx_dat      (rx_dat),
       .ctl         (ctl.rx),
+      .pm_entry    (pm_entry),
+      .pm_valid    (pm_rx_valid),
+      .pm_ctl      (pm_rx_ctl),
+      .pm_state    (pm_rx_state),
+      .seq_seen    (seq_seen),
       .crc_error   (crc_error),
       .busy        (rx_busy)
   );
 
   assign busy = tx_busy || rx_busy;
 
-  // The power handshake inputs are unused until link power states are built.
-  logic unused_pm;
-  assign unused_pm = phy_pm_ack ^ phy_wake;
+  // ---------------------------------------------------------------------------
+  // POWER STATE CONDITIONS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    int sum;
+    sum = int'(cfg.socket_id) + PEER_OFFSET;
+    if (sum >= SOCKETS) begin
+      sum = sum - SOCKETS;
+    end
+    peer_socket = socket_t'(sum);
+  end
+
+  assign own_wins = cfg.socket_id < peer_socket;
+
+  assign rx_pm_req = pm_rx_valid && pm_rx_ctl == LCTL_PM_REQ;
+  assign rx_pm_ack = pm_rx_valid && pm_rx_ctl == LCTL_PM_ACK;
+  assign rx_pm_nak = pm_rx_valid && pm_rx_ctl == LCTL_PM_NAK;
+  assign rx_pm_wake = pm_rx_valid && pm_rx_ctl == LCTL_PM_WAKE;
+  assign rx_target_ok = pm_rx_state == PM_STANDBY || pm_rx_state == PM_SLEEP;
+
+  assign work = tx_req_valid || tx_snp_valid || tx_rsp_valid || tx_dat_valid || pm_wake;
+
+  assign sleep_due = cfg.sleep_idle != '0 && idle_count >= cfg.sleep_idle;
+  assign standby_due = cfg.standby_idle != '0 && idle_count >= cfg.standby_idle;
+  assign pm_due = sleep_due || standby_due;
+  assign due_target = sleep_due ? PM_SLEEP : PM_STANDBY;
+
+  assign quiet = cfg.pm_enable && enable && !busy && !pm_hold && !work && !phy_wake && !seq_seen;
+
+  // The PHY may still answer the old request in the cycle after a change, so
+  // the acknowledgement counts only once the request has settled.
+  assign ack_ok = phy_pm_ack && pm_req_settled;
+
+  // Standby is promoted to sleep through active, because the handshake needs
+  // an active link.
+  assign promote = pm_target == PM_STANDBY && sleep_due;
+  assign leave_low = work || busy || phy_wake || !cfg.pm_enable || !enable || promote;
+
+  assign resend_due = resend_timer == RESEND_W'(RESEND_CYCLES - 1);
+
+  // ---------------------------------------------------------------------------
+  // POWER STATE MACHINE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    pm_fsm_next = pm_fsm;
+    pm_target_next = pm_target;
+    pm_initiator_next = pm_initiator;
+    pm_req_next = pm_req_q;
+    idle_restart = 1'b0;
+    resend_clear = 1'b0;
+    pm_send_set = 1'b0;
+    pm_send_ctl = LCTL_PM_NAK;
+    pm_send_state = PM_ACTIVE;
+    unique case (pm_fsm)
+      PM_ST_ACTIVE: begin
+        if (rx_pm_req) begin
+          pm_send_set   = 1'b1;
+          pm_send_state = pm_rx_state;
+          if (quiet && rx_target_ok) begin
+            pm_send_ctl       = LCTL_PM_ACK;
+            pm_fsm_next       = PM_ST_COMMIT;
+            pm_target_next    = pm_rx_state;
+            pm_initiator_next = 1'b0;
+            pm_req_next       = pm_rx_state;
+          end
+        end else if (rx_pm_wake) begin
+          pm_send_set = 1'b1;
+        end else if (quiet && pm_due) begin
+          pm_send_set    = 1'b1;
+          pm_send_ctl    = LCTL_PM_REQ;
+          pm_send_state  = due_target;
+          pm_fsm_next    = PM_ST_REQUEST;
+          pm_target_next = due_target;
+          resend_clear   = 1'b1;
+        end
+      end
+
+      PM_ST_REQUEST: begin
+        if (rx_pm_req && !own_wins) begin
+          // crossing requests: the peer's wins and this end answers it
+          pm_send_set   = 1'b1;
+          pm_send_state = pm_rx_state;
+          if (quiet && rx_target_ok) begin
+            pm_send_ctl       = LCTL_PM_ACK;
+            pm_fsm_next       = PM_ST_COMMIT;
+            pm_target_next    = pm_rx_state;
+            pm_initiator_next = 1'b0;
+            pm_req_next       = pm_rx_state;
+          end else begin
+            pm_fsm_next  = PM_ST_ACTIVE;
+            idle_restart = 1'b1;
+          end
+        end else if (rx_pm_ack && pm_rx_state == pm_target) begin
+          pm_fsm_next       = PM_ST_COMMIT;
+          pm_initiator_next = 1'b1;
+          pm_req_next       = pm_target;
+        end else if (rx_pm_nak && pm_rx_state == pm_target) begin
+          pm_fsm_next  = PM_ST_ACTIVE;
+          idle_restart = 1'b1;
+        end else if (!quiet) begin
+          pm_send_set  = 1'b1;
+          pm_send_ctl  = LCTL_PM_WAKE;
+          pm_fsm_next  = PM_ST_WITHDRAW;
+          idle_restart = 1'b1;
+          resend_clear = 1'b1;
+        end else if (rx_pm_wake) begin
+          pm_send_set = 1'b1;
+        end else if (resend_due) begin
+          pm_send_set   = 1'b1;
+          pm_send_ctl   = LCTL_PM_REQ;
+          pm_send_state = pm_target;
+        end
+      end
+
+      // The withdrawal holds until the peer confirms it, so that a late
+      // answer to the old request is not taken for one to a new request. The
+      // confirmation is the NAK that carries PM_ACTIVE, because an answer to
+      // the withdrawn request carries its target.
+      PM_ST_WITHDRAW: begin
+        if ((rx_pm_nak && pm_rx_state == PM_ACTIVE) || seq_seen) begin
+          pm_fsm_next = PM_ST_ACTIVE;
+        end else if (rx_pm_req) begin
+          pm_send_set   = 1'b1;
+          pm_send_state = pm_rx_state;
+        end else if (rx_pm_wake) begin
+          pm_send_set = 1'b1;
+        end else if (resend_due) begin
+          pm_send_set = 1'b1;
+          pm_send_ctl = LCTL_PM_WAKE;
+        end
+      end
+
+      // A committed end never aborts on its own. Only the peer's withdrawal,
+      // refusal or traffic returns the request to active, which is safe
+      // because the PHY enters only while both ends request the state.
+      PM_ST_COMMIT: begin
+        if (phy_wake) begin
+          pm_fsm_next = PM_ST_WAKE;
+          pm_req_next = PM_ACTIVE;
+        end else if (ack_ok) begin
+          pm_fsm_next = PM_ST_LOW;
+        end else if (rx_pm_wake || rx_pm_nak || seq_seen) begin
+          pm_fsm_next  = PM_ST_WAKE;
+          pm_req_next  = PM_ACTIVE;
+          idle_restart = 1'b1;
+          if (!pm_initiator && !rx_pm_nak) begin
+            pm_send_set   = 1'b1;
+            pm_send_state = pm_target;
+          end
+        end else if (rx_pm_req && !pm_initiator) begin
+          // A repeated request means the acknowledgement was lost. A request
+          // for another state, or an acknowledgement to this end, means the
+          // ends disagree after crossing handshakes, and this end backs out.
+          pm_send_set   = 1'b1;
+          pm_send_state = pm_rx_state;
+          if (pm_rx_state == pm_target) begin
+            pm_send_ctl = LCTL_PM_ACK;
+          end else begin
+            pm_fsm_next  = PM_ST_WAKE;
+            pm_req_next  = PM_ACTIVE;
+            idle_restart = 1'b1;
+          end
+        end else if (rx_pm_ack && !pm_initiator && pm_rx_state != pm_target) begin
+          pm_fsm_next  = PM_ST_WAKE;
+          pm_req_next  = PM_ACTIVE;
+          idle_restart = 1'b1;
+        end
+      end
+
+      // Only local work restarts the idle count. After a wake from the peer
+      // both ends keep counting, so a peer that left standby to promote it
+      // meets a sleep request from this end rather than a standby one, which
+      // would win a crossing from the lower socket and repeat the promotion.
+      PM_ST_LOW: begin
+        if (leave_low) begin
+          pm_fsm_next  = PM_ST_WAKE;
+          pm_req_next  = PM_ACTIVE;
+          idle_restart = work || busy;
+        end
+      end
+
+      PM_ST_WAKE: begin
+        if (ack_ok) begin
+          pm_fsm_next    = PM_ST_ACTIVE;
+          pm_target_next = PM_ACTIVE;
+        end
+      end
+
+      default: begin
+        pm_fsm_next = PM_ST_ACTIVE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pm_fsm         <= PM_ST_ACTIVE;
+      pm_target      <= PM_ACTIVE;
+      pm_initiator   <= 1'b0;
+      pm_req_q       <= PM_ACTIVE;
+      pm_req_settled <= 1'b1;
+      resend_timer   <= '0;
+    end else begin
+      pm_fsm         <= pm_fsm_next;
+      pm_target      <= pm_target_next;
+      pm_initiator   <= pm_initiator_next;
+      pm_req_q       <= pm_req_next;
+      pm_req_settled <= pm_req_next == pm_req_q;
+      if (resend_clear || resend_due) begin
+        resend_timer <= '0;
+      end else begin
+        resend_timer <= resend_timer + RESEND_W'(1);
+      end
+    end
+  end
+
+  // IDLE COUNT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+    end else if (seq_sent || seq_seen || work || idle_restart) begin
+      idle_count <= '0;
+    end else if (idle_count != '1) begin
+      idle_count <= idle_count + IDLE_W'(1);
+    end
+  end
+
+  // HANDSHAKE FLIT
+  // One flit waits at a time and a newer one replaces it. A flit still
+  // waiting when the PHY enters is dropped, because both ends are committed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pm_flit_send  <= 1'b0;
+      pm_flit_ctl   <= LCTL_PM_NAK;
+      pm_flit_state <= PM_ACTIVE;
+    end else begin
+      if (pm_send_set) begin
+        pm_flit_send  <= 1'b1;
+        pm_flit_ctl   <= pm_send_ctl;
+        pm_flit_state <= pm_send_state;
+      end else if (pm_flit_sent || pm_entry) begin
+        pm_flit_send <= 1'b0;
+      end
+    end
+  end
+
+  assign pm_tx_on = pm_fsm == PM_ST_ACTIVE || pm_fsm == PM_ST_REQUEST ||
+      pm_fsm == PM_ST_WITHDRAW || pm_fsm == PM_ST_COMMIT;
+  assign pm_seq_stop = pm_fsm == PM_ST_REQUEST || pm_fsm == PM_ST_COMMIT;
+  assign pm_entry = pm_fsm == PM_ST_COMMIT && pm_fsm_next == PM_ST_LOW;
+  assign phy_pm_req = pm_req_q;
+  assign pm_state = pm_fsm == PM_ST_LOW ? pm_target : PM_ACTIVE;
+
+  // ---------------------------------------------------------------------------
+  // PHY OUTPUT
+  // ---------------------------------------------------------------------------
+  assign tx_enable = enable && pm_tx_on;
+
+  // The transmitter learns of the PHY's entry a cycle after phy_pm_ack, so
+  // the flit already in its output register is masked here. The PHY carries
+  // flits while it is active and during entry, up to its acknowledgement.
+  assign lane_on = phy_pm_req == PM_ACTIVE ? phy_pm_ack : !phy_pm_ack;
+  assign phy_tx_valid = tx_valid && lane_on;
 
 endmodule

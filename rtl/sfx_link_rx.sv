@@ -24,6 +24,13 @@ module sfx_link_rx
 
     sfx_link_ctl_if.rx ctl,
 
+    // POWER HANDSHAKE
+    input  logic      pm_entry,  // PHY entered standby or sleep
+    output logic      pm_valid,  // handshake flit with a good CRC
+    output link_ctl_e pm_ctl,
+    output pm_state_e pm_state,
+    output logic      seq_seen,  // sequenced flit with a good CRC
+
     output logic crc_error,
     output logic busy
 );
@@ -117,7 +124,10 @@ module sfx_link_rx
   // SEQUENCE AND REPLAY REQUEST
   // ---------------------------------------------------------------------------
   // After a drop one request is sent, then none until the expected flit
-  // arrives or the time-out passes, so one error costs one replay.
+  // arrives or the time-out passes, so one error costs one replay. Both
+  // replay buffers are empty when the PHY enters a low power state, so a
+  // request still awaited then followed a dropped idle or link flit and is
+  // cleared.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected       <= '0;
@@ -129,7 +139,7 @@ module sfx_link_rx
         expected <= expected + SEQ_W'(1);
       end
 
-      if (in_order) begin
+      if (in_order || pm_entry) begin
         replay_pending <= 1'b0;
         replay_send    <= 1'b0;
         replay_timer   <= '0;
@@ -169,6 +179,10 @@ module sfx_link_rx
       peer_credit_valid <= 1'b0;
       peer_credit_vc    <= VC_REQ;
       peer_credit_count <= '0;
+      pm_valid          <= 1'b0;
+      pm_ctl            <= LCTL_REPLAY_REQ;
+      pm_state          <= PM_ACTIVE;
+      seq_seen          <= 1'b0;
     end else begin
       accept_valid <= in_order;
       accept_kind <= in_flit.trailer.kind;
@@ -180,6 +194,11 @@ module sfx_link_rx
       peer_credit_valid <= in_order && in_flit.trailer.credit_count != '0;
       peer_credit_vc <= in_flit.trailer.credit_vc;
       peer_credit_count <= in_flit.trailer.credit_count;
+      pm_valid <= in_good && in_flit.trailer.kind == FLIT_LINK &&
+          in_flit.trailer.kind_field[2:0] != LCTL_REPLAY_REQ;
+      pm_ctl <= link_ctl_e'(in_flit.trailer.kind_field[2:0]);
+      pm_state <= pm_state_e'(in_flit.payload[1:0]);
+      seq_seen <= in_good && in_sequenced;
     end
   end
 

@@ -29,6 +29,14 @@ module sfx_link_tx
 
     sfx_link_ctl_if.tx ctl,
 
+    // POWER HANDSHAKE
+    input  logic      seq_stop,  // no new sequenced flit
+    input  logic      pm_send,   // handshake flit waiting
+    input  link_ctl_e pm_ctl,
+    input  pm_state_e pm_state,
+    output logic      pm_sent,
+    output logic      seq_sent,  // sequenced flit sent or resent
+
     output logic  phy_tx_valid,
     output flit_t phy_tx_flit,
 
@@ -381,21 +389,25 @@ module sfx_link_tx
         end else begin
           send_replay = 1'b1;
         end
-      end else if (ctl.replay_send) begin
+      end else if (ctl.replay_send || pm_send) begin
         send_link = 1'b1;
-      end else if (data_ok && (!ctrl_ok || !control_turn)) begin
-        send_data = 1'b1;
-      end else if (ctrl_ok) begin
-        send_ctrl = 1'b1;
-      end else if (credit_ok) begin
-        send_credit = 1'b1;
+      end else if (!seq_stop) begin
+        if (data_ok && (!ctrl_ok || !control_turn)) begin
+          send_data = 1'b1;
+        end else if (ctrl_ok) begin
+          send_ctrl = 1'b1;
+        end else if (credit_ok) begin
+          send_credit = 1'b1;
+        end
       end
     end
   end
 
   assign send_new = send_beat1 || send_data || send_ctrl || send_credit;
   assign dq_pop = send_beat1 || send_data;
-  assign ctl.replay_sent = send_link;
+  assign ctl.replay_sent = send_link && ctl.replay_send;
+  assign pm_sent = send_link && !ctl.replay_send;
+  assign seq_sent = send_new || send_replay;
 
   always_comb begin
     for (int v = 0; v < HDR_VCS; v++) begin
@@ -597,9 +609,12 @@ module sfx_link_tx
     stage_entry_next = '0;
     if (send_new) begin
       stage_entry_next = new_entry;
-    end else if (send_link) begin
+    end else if (send_link && ctl.replay_send) begin
       stage_entry_next.kind_field = KIND_FIELD_W'(LCTL_REPLAY_REQ);
       stage_entry_next.payload = FLIT_PAYLOAD_W'(ctl.replay_seq);
+    end else if (send_link) begin
+      stage_entry_next.kind_field = KIND_FIELD_W'(pm_ctl);
+      stage_entry_next.payload = FLIT_PAYLOAD_W'(pm_state);
     end
   end
 
@@ -650,7 +665,7 @@ module sfx_link_tx
   // BUSY
   // ---------------------------------------------------------------------------
   always_comb begin
-    busy = window_used != '0 || dq_count != '0 || beat1_due;
+    busy = window_used != '0 || replay_active || dq_count != '0 || beat1_due;
     for (int v = 0; v < VCS; v++) begin
       if (owed[v] != '0 || credit[v] != full_credit[v]) begin
         busy = 1'b1;

@@ -1,7 +1,11 @@
-// Tracker group clock gates and the filter retention flags.
+// Tracker group clock gates, filter retention flags, link wake and hold, power counters.
 module sfx_power_mgr
   import sfx_pkg::*;
-(
+#(
+    parameter  int SOCKETS = 2,
+    localparam int LINKS   = SOCKETS - 1,
+    localparam int UNITS   = 6             // unit streams into the link switch
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,8 +20,25 @@ module sfx_power_mgr
     // FILTER WAYS
     input  logic [FILTER_WAYS-1:0] way_empty,
     input  logic [FILTER_WAYS-1:0] way_retain_in,
-    output logic [FILTER_WAYS-1:0] way_retain
+    output logic [FILTER_WAYS-1:0] way_retain,
+
+    // LINK POWER
+    input  logic                   fab_req_valid,         // request at the fabric port
+    input  line_addr_t             fab_req_addr,
+    input  logic       [UNITS-1:0] switch_valid,          // message offered to the link switch
+    input  socket_t                switch_socket[UNITS],  // its destination
+    input  pm_state_e              link_pm      [LINKS],
+    output logic       [LINKS-1:0] link_hold,             // entries wait on the link
+    output logic       [LINKS-1:0] link_wake,             // work for the link is on its way
+
+    // COUNTERS
+    output logic [31:0] sleep_cycles   [LINKS],
+    output logic [31:0] standby_cycles [LINKS],
+    output logic [31:0] group_on_cycles,
+    output logic [31:0] cycles
 );
+
+  localparam int GROUP_COUNT_W = $clog2(2 * GROUPS + 1);
 
   logic [GROUPS-1:0] ot_group_enable;
   logic [GROUPS-1:0] it_group_enable;
@@ -52,5 +73,98 @@ module sfx_power_mgr
   // filter treats a flagged way as empty and wakes it before a write, so
   // masking the flag here would only keep an empty way powered.
   assign way_retain = way_retain_in;
+
+  // ---------------------------------------------------------------------------
+  // LINK WAKE AND HOLD
+  // ---------------------------------------------------------------------------
+  logic decode_hit;
+  socket_t decode_home;
+  logic [LINKS-1:0] wake_next;
+  logic entries_active;
+
+  // The link exit starts at the fabric port's decode of the request, in
+  // parallel with the port's own decode, and costs one cycle of the wake
+  // overhead.
+  sfx_addr_decode u_decode (
+      .map (cfg.addr_map),
+      .addr(fab_req_addr),
+      .hit (decode_hit),
+      .home(decode_home)
+  );
+
+  function automatic int link_of(socket_t own, socket_t dest);
+    int index;
+    index = int'(dest) - int'(own) - 1;
+    if (index < 0) begin
+      index = index + SOCKETS;
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < LINKS; l++) begin
+      wake_next[l] = fab_req_valid && decode_hit && decode_home != cfg.socket_id &&
+          link_of(cfg.socket_id, decode_home) == l;
+      for (int u = 0; u < UNITS; u++) begin
+        if (switch_valid[u] && link_of(cfg.socket_id, switch_socket[u]) == l) begin
+          wake_next[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Tracker entries are not tied to one link, so in quad any active group
+  // holds every link.
+  assign entries_active = ot_group_req != '0 || it_group_req != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_wake <= '0;
+      link_hold <= '0;
+    end else begin
+      link_wake <= wake_next;
+      link_hold <= {LINKS{entries_active}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COUNTERS
+  // ---------------------------------------------------------------------------
+  logic [GROUP_COUNT_W-1:0] group_count;
+  logic [GROUP_COUNT_W-1:0] group_count_q;
+
+  always_comb begin
+    group_count = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_count = group_count + GROUP_COUNT_W'(ot_group_enable[g]) +
+          GROUP_COUNT_W'(it_group_enable[g]);
+    end
+  end
+
+  // The counters wrap at 2^32. The group count is registered once before the
+  // add, so GROUP_ON trails the enables by one cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_count_q   <= '0;
+      group_on_cycles <= '0;
+      cycles          <= '0;
+      for (int l = 0; l < LINKS; l++) begin
+        sleep_cycles[l]   <= '0;
+        standby_cycles[l] <= '0;
+      end
+    end else begin
+      group_count_q   <= group_count;
+      group_on_cycles <= group_on_cycles + 32'(group_count_q);
+      cycles          <= cycles + 32'd1;
+      for (int l = 0; l < LINKS; l++) begin
+        if (link_pm[l] == PM_SLEEP) begin
+          sleep_cycles[l] <= sleep_cycles[l] + 32'd1;
+        end
+        if (link_pm[l] == PM_STANDBY) begin
+          standby_cycles[l] <= standby_cycles[l] + 32'd1;
+        end
+      end
+    end
+  end
 
 endmodule

@@ -12,6 +12,9 @@ rtl/sfx_link_tx.sv
 rtl/sfx_link_rx.sv
 rtl/sfx_link.sv
 rtl/sfx_link_switch.sv
+rtl/sfx_addr_decode.sv
+rtl/sfx_clock_gate.sv
+rtl/sfx_power_mgr.sv
 dv/link/tb_link.sv
 rtl/chk/sfx_link_chk.sv
 rtl/chk/sfx_link_tx_chk.sv

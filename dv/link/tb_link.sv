@@ -35,6 +35,9 @@ module tb_link;
   int filter_delay = 100;
   int link_up_delay = 20;
   int max_cycles = 200000;
+  int pm_on = 0;  // CTRL.pm_enable; the register's reset value is 1
+  int standby_idle_cfg = 64;
+  int sleep_idle_cfg = 1024;
   logic debug = 1'b0;
 
   // ---------------------------------------------------------------------------
@@ -78,6 +81,11 @@ module tb_link;
   logic       [SIDES-1:0] phy_rx_valid;
   flit_t                  phy_rx_flit       [SIDES];
   pm_state_e              phy_pm_req        [SIDES];
+  logic       [SIDES-1:0] phy_pm_ack;
+  logic       [SIDES-1:0] phy_wake;
+  logic       [SIDES-1:0] pm_hold;
+  logic       [SIDES-1:0] pm_wake;
+  pm_state_e              pm_state          [SIDES];
   logic       [SIDES-1:0] fatal;
   logic       [SIDES-1:0] busy;
   err_event_t             err               [SIDES];
@@ -92,6 +100,9 @@ module tb_link;
     assign cfg.isolated = isolated[s];
     assign cfg.replay_limit = 8'(replay_limit_cfg);
     assign cfg.bi_pack_timeout = 8'(bi_timeout_cfg);
+    assign cfg.pm_enable = pm_on != 0;
+    assign cfg.standby_idle = 16'(standby_idle_cfg);
+    assign cfg.sleep_idle = 16'(sleep_idle_cfg);
 
     sfx_link #(
         .LINK   (0),
@@ -125,14 +136,17 @@ module tb_link;
         .rx_dat           (rx_dat[s]),
         .req_credit_return(req_credit_return[s]),
         .snp_credit_return(snp_credit_return[s]),
+        .pm_hold          (pm_hold[s]),
+        .pm_wake          (pm_wake[s]),
+        .pm_state         (pm_state[s]),
         .phy_tx_valid     (phy_tx_valid[s]),
         .phy_tx_flit      (phy_tx_flit[s]),
         .phy_rx_valid     (phy_rx_valid[s]),
         .phy_rx_flit      (phy_rx_flit[s]),
         .phy_link_up      (link_up[s]),
         .phy_pm_req       (phy_pm_req[s]),
-        .phy_pm_ack       (1'b0),
-        .phy_wake         (1'b0),
+        .phy_pm_ack       (phy_pm_ack[s]),
+        .phy_wake         (phy_wake[s]),
         .fatal            (fatal[s]),
         .busy             (busy[s]),
         .err              (err[s])
@@ -321,6 +335,35 @@ module tb_link;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // POWER INPUTS
+  // ---------------------------------------------------------------------------
+  // Entries held by the consumers stand for tracker entries that wait on the
+  // link, and messages not yet offered stand for requests decoded upstream.
+  // Both are set up at the falling edge from the state of the rising one.
+  logic wake_from_queue = 1'b1;
+  logic [SIDES-1:0] hold_force = '0;
+  longint offer_cycle[SIDES][line_addr_t];  // first cycle a REQ header was offered
+
+  always @(negedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      pm_hold[s] <= hold_force[s] || req_release[s].size() != 0 || snp_release[s].size() != 0;
+      pm_wake[s] <= (s == 0 && mgr_link_wake[0]) || wake_from_queue && (hdr_pending[s][VC_REQ].size() != 0 ||
+          hdr_pending[s][VC_SNP].size() != 0 || hdr_pending[s][VC_RSP].size() != 0 ||
+          dat_pending[s].size() != 0 || to_generate[s][VC_REQ] > 0 ||
+          to_generate[s][VC_SNP] > 0 || to_generate[s][VC_RSP] > 0 ||
+          to_generate[s][VC_DAT] > 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SIDES; s++) begin
+      if (rst_n && tx_req_valid[s] && !offer_cycle[s].exists(tx_req[s].addr)) begin
+        offer_cycle[s][tx_req[s].addr] = cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CONSUMERS AND SCOREBOARD
   // ---------------------------------------------------------------------------
   longint req_release[SIDES][$];
@@ -433,6 +476,89 @@ module tb_link;
   end
 
   // ---------------------------------------------------------------------------
+  // PHY POWER MODEL
+  // ---------------------------------------------------------------------------
+  // One state for the link: it enters standby or sleep only while both ends
+  // request it, carries flits until the entry time has passed, and leaves on
+  // the first end that requests active, raising phy_wake at the other end.
+  localparam int PHY_ACTIVE = 0;
+  localparam int PHY_ENTER = 1;
+  localparam int PHY_LOW = 2;
+  localparam int PHY_EXIT = 3;
+  localparam int STANDBY_ENTRY = 8;
+  localparam int STANDBY_EXIT = 32;
+  localparam int SLEEP_ENTRY = 32;
+  localparam int SLEEP_EXIT = 256;
+
+  int phy_state = PHY_ACTIVE;
+  pm_state_e phy_target = PM_ACTIVE;
+  int phy_timer = 0;
+  logic lanes_on;
+  int pm_entries[3];  // PHY entries by state
+  longint pm_cycles[3];  // cycles by state that side 0's end sees acknowledged
+  logic residency_on = 1'b0;
+
+  function automatic int entry_time(pm_state_e target);
+    return target == PM_SLEEP ? SLEEP_ENTRY : STANDBY_ENTRY;
+  endfunction
+
+  function automatic int exit_time(pm_state_e target);
+    return target == PM_SLEEP ? SLEEP_EXIT : STANDBY_EXIT;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phy_state  <= PHY_ACTIVE;
+      phy_target <= PM_ACTIVE;
+      phy_timer  <= 0;
+    end else begin
+      case (phy_state)
+        PHY_ACTIVE: begin
+          if (phy_pm_req[0] == phy_pm_req[1] && phy_pm_req[0] != PM_ACTIVE) begin
+            phy_state  <= PHY_ENTER;
+            phy_target <= phy_pm_req[0];
+            phy_timer  <= entry_time(phy_pm_req[0]) - 1;
+          end
+        end
+        PHY_ENTER: begin
+          if (phy_timer <= 1) begin
+            phy_state <= PHY_LOW;
+            pm_entries[phy_target]++;
+            if (debug) $display("%0d PHY enters %s", cycle, phy_target.name());
+          end else begin
+            phy_timer <= phy_timer - 1;
+          end
+        end
+        PHY_LOW: begin
+          if (phy_pm_req[0] != phy_target || phy_pm_req[1] != phy_target) begin
+            phy_state <= PHY_EXIT;
+            phy_timer <= exit_time(phy_target) - 1;
+          end
+        end
+        default: begin
+          if (phy_timer <= 1) begin
+            phy_state <= PHY_ACTIVE;
+            if (debug) $display("%0d PHY active", cycle);
+          end else begin
+            phy_timer <= phy_timer - 1;
+          end
+        end
+      endcase
+      if (residency_on && phy_pm_ack[0]) pm_cycles[phy_pm_req[0]]++;
+    end
+  end
+
+  always_comb begin
+    lanes_on = phy_state == PHY_ACTIVE || phy_state == PHY_ENTER;
+    for (int s = 0; s < SIDES; s++) begin
+      phy_pm_ack[s] = (phy_state == PHY_ACTIVE && phy_pm_req[s] == PM_ACTIVE) ||
+          (phy_state == PHY_LOW && phy_pm_req[s] == phy_target);
+      phy_wake[s] = (phy_state == PHY_LOW || phy_state == PHY_EXIT) &&
+          phy_pm_req[s] != PM_ACTIVE && phy_pm_req[1-s] == PM_ACTIVE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // PHY MODEL
   // ---------------------------------------------------------------------------
   logic [LATENCY_MAX-1:0] pipe_valid[SIDES];
@@ -441,6 +567,10 @@ module tb_link;
   int corrupt_all_from[SIDES] = '{-1, -1};  // corrupt every flit of a side from this cycle
   int injected[SIDES][CLASSES];
   int dropped[SIDES];
+  int pm_err_ctl = 0;  // handshake flit kinds (link_ctl_e bits) that get bit errors
+  int pm_err_rate = 0;  // one in pm_err_rate of those flits
+  int pm_corrupted[SIDES][8];
+  int pm_err_next[8];  // corrupt the next flits of a handshake kind, either side
 
   always @(posedge clk) begin
     flit_t flit;
@@ -448,8 +578,24 @@ module tb_link;
     int bit_index;
     for (int s = 0; s < SIDES; s++) begin
       flit  = phy_tx_flit[s];
-      valid = phy_tx_valid[s];
-      if (valid && inject_on && err_rate > 0 && err_mask[flit_class(
+      valid = phy_tx_valid[s] && lanes_on;
+      if (rst_n && phy_tx_valid[s] && !lanes_on) begin
+        fail($sformatf("side %0d: flit offered while the PHY is in standby or sleep", s));
+      end
+      if (valid && flit.trailer.kind == FLIT_LINK && pm_err_next[flit.trailer.kind_field[2:0]] > 0)
+      begin
+        pm_err_next[flit.trailer.kind_field[2:0]]--;
+        bit_index = $urandom_range(0, FLIT_W - 1);
+        flit[bit_index] = ~flit[bit_index];
+        pm_corrupted[s][phy_tx_flit[s].trailer.kind_field[2:0]]++;
+      end else if (valid && flit.trailer.kind == FLIT_LINK && pm_err_rate > 0 &&
+          pm_err_ctl[flit.trailer.kind_field[2:0]] && $urandom_range(
+              1, pm_err_rate
+          ) == 1) begin
+        bit_index = $urandom_range(0, FLIT_W - 1);
+        flit[bit_index] = ~flit[bit_index];
+        pm_corrupted[s][phy_tx_flit[s].trailer.kind_field[2:0]]++;
+      end else if (valid && inject_on && err_rate > 0 && err_mask[flit_class(
               flit
           )] && $urandom_range(
               1, err_rate
@@ -494,6 +640,9 @@ module tb_link;
   int flits_three_mixed[SIDES];
   int flits_three_same[SIDES][HDR_VCS];
   int replay_requests_sent[SIDES];
+  int pm_flits[SIDES][8];  // handshake flits sent, by link_ctl_e
+  longint pm_flit_cycle[SIDES][8];  // last one sent
+  longint first_wire[SIDES][line_addr_t];  // first send of a header
   int header_delay[SIDES][VCS][line_addr_t];
   int header_flit_size[SIDES][line_addr_t];
   int header_flit_vcs[SIDES][line_addr_t];
@@ -563,7 +712,37 @@ module tb_link;
           end else if (flit.trailer.credit_count != 0) begin
             fail($sformatf("side %0d: credits in an unsequenced flit", s));
           end
-          if (flit.trailer.kind == FLIT_LINK) replay_requests_sent[s]++;
+          if (debug && flit.trailer.kind != FLIT_IDLE && flit.trailer.kind != FLIT_LINK)
+            $display(
+                "%0d side %0d flit kind %0d seq %0d ack %0d%s",
+                cycle,
+                s,
+                flit.trailer.kind,
+                flit.trailer.seq,
+                flit.trailer.ack,
+                is_new ? "" : " resent"
+            );
+          if (flit.trailer.kind == FLIT_LINK) begin
+            if (debug && flit.trailer.kind_field[2:0] == LCTL_REPLAY_REQ)
+              $display("%0d side %0d sends replay request %0d", cycle, s, flit.payload[6:0]);
+            if (flit.trailer.kind_field[2:0] == LCTL_REPLAY_REQ) begin
+              replay_requests_sent[s]++;
+            end else begin
+              pm_flits[s][flit.trailer.kind_field[2:0]]++;
+              pm_flit_cycle[s][flit.trailer.kind_field[2:0]] = cycle;
+              if (debug)
+                $display(
+                    "%0d side %0d sends %s(%0d)",
+                    cycle,
+                    s,
+                    link_ctl_e'(flit.trailer.kind_field[2:0]),
+                    flit.payload[1:0]
+                );
+              if (flit.payload[255:2] != '0 || flit.trailer.seq != '0) begin
+                fail($sformatf("side %0d: handshake flit with nonzero unused bits", s));
+              end
+            end
+          end
 
           // data lines
           if (last_was_beat0[s]) begin
@@ -610,6 +789,7 @@ module tb_link;
             end
             for (int i = 0; i < HDRS_PER_FLIT; i++) begin
               hdr = flit_hdr_t'(flit.payload[i*HDR_W+:HDR_W]);
+              if (hdr.valid && !first_wire[s].exists(hdr.addr)) first_wire[s][hdr.addr] = cycle;
               if (hdr.valid && accept_cycle[s][hdr.vc].exists(hdr.addr)) begin
                 header_delay[s][hdr.vc][hdr.addr] = int'(cycle - accept_cycle[s][hdr.vc][hdr.addr]);
                 header_flit_size[s][hdr.addr] = count;
@@ -654,7 +834,8 @@ module tb_link;
                        flit.trailer.seq == ref_expected[s]) begin
             ref_expected[s] <= ref_expected[s] + 1'b1;
             credits_returned[1-s][flit.trailer.credit_vc] += int'(flit.trailer.credit_count);
-          end else if (flit.trailer.kind == FLIT_LINK) begin
+          end else if (flit.trailer.kind == FLIT_LINK &&
+                       flit.trailer.kind_field[2:0] == LCTL_REPLAY_REQ) begin
             good_replay_requests[s]++;
           end
         end
@@ -1201,6 +1382,634 @@ module tb_link;
 
 
   // ---------------------------------------------------------------------------
+  // POWER STATE TESTS
+  // ---------------------------------------------------------------------------
+  // The power manager registers its address decode of fab_req_in once before
+  // the wake reaches the link, so the fabric port takes 1 of the 8 cycles.
+  localparam int FABRIC_SHARE = 1;
+
+  // Coverage of internal events, read from the RTL. Pass or fail comes from
+  // the wire and PHY monitors.
+  int uncommits = 0;  // a committed end returned to active before entry
+  int req_while_replay_awaited = 0;  // request sent while the own receiver awaits a replay
+  int req_while_replay_running = 0;  // request received while this end resends a replay
+
+  for (genvar g = 0; g < SIDES; g++) begin : g_pm_cover
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (g_side[g].u_link.pm_fsm == 3'd3 && g_side[g].u_link.pm_fsm_next == 3'd5 &&
+            !phy_wake[g]) begin
+          uncommits++;
+        end
+        if (g_side[g].u_link.pm_send_set && g_side[g].u_link.pm_send_ctl == LCTL_PM_REQ &&
+            g_side[g].u_link.u_rx.replay_pending) begin
+          req_while_replay_awaited++;
+        end
+        if (g_side[g].u_link.rx_pm_req && g_side[g].u_link.u_tx.replay_active) begin
+          req_while_replay_running++;
+        end
+      end
+    end
+  end
+
+  // Waits until the PHY reaches a state, or fails after limit cycles.
+  task automatic wait_phy(int state, pm_state_e target, int limit, string what);
+    int waited;
+    waited = 0;
+    while (!(phy_state == state && (state != PHY_LOW || phy_target == target))) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("%s: PHY not in the expected state after %0d cycles", what, limit));
+        return;
+      end
+    end
+  endtask
+
+  // A burst of random traffic on both sides, waited out to the end.
+  task automatic pm_burst(int per_vc, int limit);
+    start_random(per_vc);
+    drain(limit);
+  endtask
+
+  function automatic int pm_flit_total(int ctl);
+    return pm_flits[0][ctl] + pm_flits[1][ctl];
+  endfunction
+
+  function automatic void show_pm();
+    $display("PHY entries standby %0d sleep %0d", pm_entries[PM_STANDBY], pm_entries[PM_SLEEP]);
+    for (int s = 0; s < SIDES; s++) begin
+      $display(
+          "side %0d handshake flits REQ %0d ACK %0d NAK %0d WAKE %0d, corrupted %0d %0d %0d %0d",
+          s, pm_flits[s][LCTL_PM_REQ], pm_flits[s][LCTL_PM_ACK], pm_flits[s][LCTL_PM_NAK],
+          pm_flits[s][LCTL_PM_WAKE], pm_corrupted[s][LCTL_PM_REQ], pm_corrupted[s][LCTL_PM_ACK],
+          pm_corrupted[s][LCTL_PM_NAK], pm_corrupted[s][LCTL_PM_WAKE]);
+    end
+  endfunction
+
+  // Idle entry to standby, promotion to sleep, exits by traffic from either
+  // side, and CTRL.pm_enable cleared while asleep.
+  task automatic test_pm_enter_exit();
+    int entries_before;
+    reset_dut();
+    wait_phy(PHY_LOW, PM_STANDBY, 400, "first standby");
+    wait_phy(PHY_LOW, PM_SLEEP, 2000, "promotion to sleep");
+    for (int round = 0; round < 4; round++) begin
+      // a side that is asleep wakes for traffic of its own or of its peer
+      if (round % 2 == 0) to_generate[round/2][VC_REQ] = 5;
+      else start_random(50 + 50 * round);
+      traffic_on = 1'b1;
+      drain(50000);
+      wait_phy(PHY_LOW, PM_SLEEP, 3000, $sformatf("sleep after round %0d", round));
+    end
+    if (pm_entries[PM_STANDBY] < 5) fail("standby entered fewer than 5 times");
+    // one standby per quiet period, then the promotion to sleep
+    if (pm_entries[PM_STANDBY] > pm_entries[PM_SLEEP] + 1) fail("standby entered repeatedly");
+    if (pm_entries[PM_SLEEP] < 5) fail("sleep entered fewer than 5 times");
+    // CTRL.pm_enable = 0 wakes the link and keeps it active
+    pm_on = 0;
+    wait_phy(PHY_ACTIVE, PM_ACTIVE, SLEEP_EXIT + 20, "wake on pm_enable cleared");
+    entries_before = pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP];
+    for (int i = 0; i < 3000; i++) begin
+      @(posedge clk);
+      if (phy_pm_req[0] != PM_ACTIVE || phy_pm_req[1] != PM_ACTIVE) begin
+        fail("low power requested with pm_enable cleared");
+        break;
+      end
+    end
+    if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] != entries_before) begin
+      fail("PHY entered a low power state with pm_enable cleared");
+    end
+    final_checks();
+    show_pm();
+  endtask
+
+  // The responder declines while it holds entries, the initiator withdraws
+  // before the acknowledgement arrives and after the responder committed.
+  task automatic test_pm_abort();
+    int naks;
+    int wakes;
+    int entries;
+    reset_dut();
+    wait_phy(PHY_LOW, PM_STANDBY, 400, "first standby");
+
+    // NAK: side 1 holds entries, so every request of side 0 is declined
+    to_generate[0][VC_REQ] = 3;
+    traffic_on = 1'b1;
+    drain(20000);
+    hold_force[1] = 1'b1;
+    entries = pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP];
+    naks = pm_flits[1][LCTL_PM_NAK];
+    wait_cycles(1500);
+    if (pm_flits[1][LCTL_PM_NAK] == naks) fail("side 1 held entries and sent no NAK");
+    if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] != entries) begin
+      fail("PHY entered while side 1 held entries");
+    end
+    hold_force[1] = 1'b0;
+    wait_phy(PHY_LOW, PM_SLEEP, 3000, "sleep after the hold");
+
+    // WAKE before the acknowledgement: work on the initiator right after its request
+    for (int round = 0; round < 6; round++) begin
+      int side;
+      longint req_at[SIDES];
+      longint ack_at[SIDES];
+      side = round % 2;
+      to_generate[side][VC_REQ] = 2;
+      traffic_on = 1'b1;
+      drain(20000);
+      hold_force[1-side] = 1'b1;  // the peer declines, so this side keeps requesting
+      wait_cycles(200);
+      req_at = '{pm_flit_cycle[0][LCTL_PM_REQ], pm_flit_cycle[1][LCTL_PM_REQ]};
+      hold_force[1-side] = 1'b0;
+      while (pm_flit_cycle[0][LCTL_PM_REQ] == req_at[0] &&
+             pm_flit_cycle[1][LCTL_PM_REQ] == req_at[1]) begin
+        @(posedge clk);
+      end
+      // rounds 3 to 5 wait for the acknowledgement to be on its way
+      if (round >= 3) begin
+        ack_at = '{pm_flit_cycle[0][LCTL_PM_ACK], pm_flit_cycle[1][LCTL_PM_ACK]};
+        for (int i = 0; i < 200; i++) begin
+          @(posedge clk);
+          if (pm_flit_cycle[0][LCTL_PM_ACK] != ack_at[0] ||
+              pm_flit_cycle[1][LCTL_PM_ACK] != ack_at[1]) begin
+            break;
+          end
+        end
+      end
+      queue_hdr(0, VC_RSP, random_msg(VC_RSP, 1'b0));
+      queue_hdr(1, VC_RSP, random_msg(VC_RSP, 1'b0));
+      drain(20000);
+    end
+    if (pm_flit_total(LCTL_PM_WAKE) == 0) fail("no withdrawal (LCTL_PM_WAKE) was sent");
+    if (uncommits == 0) fail("no committed responder returned to active");
+    wait_phy(PHY_LOW, PM_SLEEP, 3000, "sleep at the end");
+    final_checks();
+    show_pm();
+    $display("committed responders returned to active: %0d", uncommits);
+  endtask
+
+  // Rounds of traffic, holds and withdrawals with one handshake flit kind
+  // corrupted at a time. The link must sleep or stay active, never go fatal,
+  // and deliver everything.
+  // One corrupted flit of a kind in a quiet link: the resend after 128
+  // cycles must complete the handshake within the bound below.
+  task automatic pm_directed_crc(int kind);
+    int entries;
+    int bound;
+    int corrupted;
+    bound = 2 * 128 + 8 * latency + standby_idle_cfg + 100;
+    // both ends hold entries until the flit to corrupt is armed
+    hold_force = '1;
+    pm_burst(5, 20000);
+    wait_phy(PHY_ACTIVE, PM_ACTIVE, 1000, "directed handshake error");
+    entries   = pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP];
+    corrupted = pm_corrupted[0][kind] + pm_corrupted[1][kind];
+    if (kind != LCTL_PM_WAKE) pm_err_next[kind] = 1;
+    hold_force[0] = 1'b0;
+    if (kind != LCTL_PM_NAK) hold_force[1] = 1'b0;
+    case (kind)
+      LCTL_PM_REQ, LCTL_PM_ACK: begin
+        for (int i = 0; i < bound && pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == entries; i++)
+        @(posedge clk);
+        if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == entries) begin
+          fail($sformatf(
+               "no entry within %0d cycles after one corrupted %s", bound, link_ctl_e'(kind)));
+        end
+      end
+      LCTL_PM_NAK: begin
+        wait_cycles(bound);
+        if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] != entries) begin
+          fail("entry while side 1 declined, after a corrupted NAK");
+        end
+        hold_force[1] = 1'b0;
+        for (int i = 0; i < bound && pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == entries; i++)
+        @(posedge clk);
+        if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == entries) begin
+          fail($sformatf("no entry within %0d cycles after the decline ended", bound));
+        end
+      end
+      default: begin
+        // Both ends request at about the same time and side 0, the lower
+        // socket, wins. It withdraws once side 1 has acknowledged, and its
+        // WAKE is lost.
+        longint ack_at;
+        ack_at = pm_flit_cycle[1][LCTL_PM_ACK];
+        for (int i = 0; i < bound && pm_flit_cycle[1][LCTL_PM_ACK] == ack_at; i++) @(posedge clk);
+        if (pm_flit_cycle[1][LCTL_PM_ACK] == ack_at) fail("side 1 did not acknowledge");
+        pm_err_next[kind] = 1;
+        queue_hdr(0, VC_RSP, random_msg(VC_RSP, 1'b0));
+        drain(bound);
+      end
+    endcase
+    if (pm_corrupted[0][kind] + pm_corrupted[1][kind] == corrupted) begin
+      fail($sformatf("the directed %s flit was not corrupted", link_ctl_e'(kind)));
+    end
+    pm_err_next[kind] = 0;
+  endtask
+
+  task automatic test_pm_handshake_crc();
+    int kinds[4] = '{LCTL_PM_REQ, LCTL_PM_ACK, LCTL_PM_NAK, LCTL_PM_WAKE};
+    int entries_start;
+    reset_dut();
+    wait_cycles(300);
+    foreach (kinds[k]) pm_directed_crc(kinds[k]);
+    pm_err_rate = 2;
+    foreach (kinds[k]) begin
+      pm_err_ctl = 1 << kinds[k];
+      entries_start = pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP];
+      for (int round = 0; round < 80; round++) begin
+        int side;
+        if (round >= 12 && pm_corrupted[0][kinds[k]] + pm_corrupted[1][kinds[k]] >= 3) break;
+        side = $urandom_range(0, 1);
+        case (round % 4)
+          0: pm_burst(20, 50000);
+          1: begin
+            // a decline
+            hold_force[side] = 1'b1;
+            wait_cycles(400);
+            hold_force[side] = 1'b0;
+          end
+          2: begin
+            // a withdrawal
+            longint sent_at;
+            sent_at = pm_flit_cycle[side][LCTL_PM_REQ];
+            hold_force[1-side] = 1'b1;
+            for (int i = 0; i < 400 && pm_flit_cycle[side][LCTL_PM_REQ] == sent_at; i++) begin
+              @(posedge clk);
+              if (i == 100) hold_force[1-side] = 1'b0;
+            end
+            hold_force[1-side] = 1'b0;
+            wait_cycles($urandom_range(0, 2 * latency));
+            queue_hdr(side, VC_RSP, random_msg(VC_RSP, 1'b0));
+            drain(20000);
+          end
+          default: wait_cycles($urandom_range(100, 1500));
+        endcase
+      end
+      wait_cycles(3000);
+      $display("kind %s: %0d corrupted, %0d entries", link_ctl_e'(kinds[k]),
+               pm_corrupted[0][kinds[k]] + pm_corrupted[1][kinds[k]],
+               pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] - entries_start);
+      if (pm_corrupted[0][kinds[k]] + pm_corrupted[1][kinds[k]] == 0) begin
+        fail($sformatf("no %s flit was corrupted", link_ctl_e'(kinds[k])));
+      end
+      if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == entries_start) begin
+        fail($sformatf("the link never entered with %s flits corrupted", link_ctl_e'(kinds[k])));
+      end
+    end
+    pm_err_rate = 0;
+    pm_burst(50, 50000);
+    final_checks();
+    show_pm();
+  endtask
+
+  // Bursts of random traffic with gaps of random length, holds on either
+  // side, and bit errors on every flit kind, the handshake flits included.
+  task automatic test_pm_random();
+    reset_dut();
+    wait_cycles(300);
+    inject_on   = 1'b1;
+    pm_err_ctl  = '1;
+    pm_err_rate = err_rate;
+    for (int round = 0; round < 30; round++) begin
+      start_random($urandom_range(1, 40));
+      if ($urandom_range(0, 3) == 0) hold_force[$urandom_range(0, 1)] = 1'b1;
+      drain(50000);
+      inject_on = 1'b1;
+      wait_cycles($urandom_range(0, 600));
+      hold_force = '0;
+      wait_cycles($urandom_range(0, 600));
+    end
+    inject_on   = 1'b0;
+    pm_err_rate = 0;
+    wait_cycles(2000);
+    if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == 0) fail("the link never entered");
+    final_checks();
+    show_pm();
+  endtask
+
+  // One-way bursts whose last flits meet bit errors, so replays are running
+  // or awaited when the idle count reaches the threshold.
+  task automatic test_replay_sleep_entry();
+    reset_dut();
+    wait_cycles(300);
+    for (int round = 0; round < 40; round++) begin
+      to_generate[0][VC_DAT] = 2 * $urandom_range(2, 12);
+      to_generate[0][VC_REQ] = $urandom_range(0, 4);
+      traffic_on = 1'b1;
+      inject_on = 1'b1;
+      drain(50000);
+      wait_cycles($urandom_range(0, 400));
+    end
+    inject_on = 1'b0;
+    wait_cycles(3000);
+    $display("requests sent while the sender's own receiver awaited a replay: %0d",
+             req_while_replay_awaited);
+    $display("requests received while a replay was being resent: %0d", req_while_replay_running);
+    if (req_while_replay_awaited == 0) fail("no entry request met a replay in progress");
+    if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == 0) fail("the link never entered");
+    final_checks();
+    show_pm();
+  endtask
+
+  // Wake overhead: cycles from a message offered to the link to its first
+  // flit at the PHY, minus the PHY's exit time. Only the offer wakes the link.
+  task automatic test_pm_wake_latency();
+    int overhead;
+    int worst;
+    int budget;
+    line_addr_t addr;
+    link_msg_t msg;
+    pm_state_e target;
+    budget = 8 - FABRIC_SHARE;
+    worst = -1000;
+    wake_from_queue = 1'b0;
+    reset_dut();
+    wait_cycles(300);
+    for (int round = 0; round < 16; round++) begin
+      int side;
+      side = round % 2;
+      target = round < 8 ? PM_SLEEP : PM_STANDBY;
+      sleep_idle_cfg = target == PM_SLEEP ? 256 : 0;
+      wait_phy(PHY_LOW, target, 5000, $sformatf("round %0d entry", round));
+      wait_cycles($urandom_range(0, 60));
+      msg  = random_msg(VC_REQ, 1'b0);
+      addr = msg.addr;
+      queue_hdr(side, VC_REQ, msg);
+      while (!first_wire[side].exists(addr)) @(posedge clk);
+      overhead = int'(first_wire[side][addr] - offer_cycle[side][addr]) - exit_time(target);
+      $display("round %0d side %0d %s: offered %0d, first flit %0d, overhead %0d cycles", round,
+               side, target.name(), offer_cycle[side][addr], first_wire[side][addr], overhead);
+      if (overhead > worst) worst = overhead;
+      drain(20000);
+    end
+    $display(
+        "pm_wake_latency: largest link overhead %0d cycles, budget %0d (8 minus %0d at the fabric port)",
+        worst, budget, FABRIC_SHARE);
+    if (worst > budget) fail($sformatf("wake overhead %0d above %0d", worst, budget));
+    final_checks();
+  endtask
+
+  // 10 % bursty load: every 10,240 cycles side 0 sends 512 read requests and
+  // side 1 answers with 512 lines, then side 0 sends 512 CompAcks. Sleep
+  // residency is taken over ten periods after the first.
+  task automatic test_pm_residency_bursty();
+    localparam int PERIOD = 10240;
+    localparam int LINES = 512;
+    longint start;
+    int percent_x10;
+    // requests as fast as the credits allow, agents that always accept
+    rate_hdr = 100;
+    rate_dat = 100;
+    backpressure = 0;
+    reset_dut();
+    wait_cycles(300);
+    for (int period = 0; period < 11; period++) begin
+      start = cycle;
+      if (period == 1) begin
+        for (int p = 0; p < 3; p++) pm_cycles[p] = 0;
+        residency_on = 1'b1;
+      end
+      for (int i = 0; i < LINES; i++) begin
+        queue_hdr(0, VC_REQ, random_msg(VC_REQ, 1'b0));
+        queue_line(1);
+        queue_hdr(0, VC_RSP, random_msg(VC_RSP, 1'b0));
+      end
+      while (cycle < start + PERIOD) @(posedge clk);
+    end
+    residency_on = 1'b0;
+    percent_x10  = int'((1000 * pm_cycles[PM_SLEEP]) / (10 * PERIOD));
+    $display(
+        "pm_residency_bursty: sleep %0d, standby %0d, active %0d of %0d cycles, sleep residency %0d.%0d %%",
+        pm_cycles[PM_SLEEP], pm_cycles[PM_STANDBY], pm_cycles[PM_ACTIVE], 10 * PERIOD,
+        percent_x10 / 10, percent_x10 % 10);
+    if (percent_x10 < 500) fail("sleep residency below 50 %");
+    drain(50000);
+    final_checks();
+    show_pm();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // POWER MANAGER OF SIDE 0
+  // ---------------------------------------------------------------------------
+  // It decodes fabric requests into a wake of side 0's link and counts the
+  // power states, which the tests below compare with the PHY model.
+  localparam int MGR_UNITS = 6;
+  localparam logic [RANGE_ADDR_W-1:0] REMOTE_BASE = 'h100;
+  localparam logic [RANGE_ADDR_W-1:0] REMOTE_LIMIT = 'h1FF;
+  localparam logic [RANGE_ADDR_W-1:0] LOCAL_BASE = 'h200;
+  localparam logic [RANGE_ADDR_W-1:0] LOCAL_LIMIT = 'h2FF;
+
+  logic mgr_fab_valid = 1'b0;
+  line_addr_t mgr_fab_addr = '0;
+  logic [GROUPS-1:0] mgr_ot_req = '0;
+  logic [GROUPS-1:0] mgr_it_req = '0;
+  logic [GROUPS-1:0] mgr_force_on = '0;
+  logic [GROUPS-1:0] mgr_ot_clk;
+  logic [GROUPS-1:0] mgr_it_clk;
+  logic [FILTER_WAYS-1:0] mgr_way_retain;
+  socket_t mgr_switch_socket[MGR_UNITS];
+  pm_state_e mgr_link_pm[1];
+  logic [0:0] mgr_link_hold;
+  logic [0:0] mgr_link_wake;
+  logic [31:0] mgr_sleep_cycles[1];
+  logic [31:0] mgr_standby_cycles[1];
+  logic [31:0] mgr_group_on_cycles;
+  logic [31:0] mgr_cycles;
+
+  sfx_cfg_if mgr_cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign mgr_cfg.socket_id = '0;
+  assign mgr_cfg.group_force_on = mgr_force_on;
+  assign mgr_cfg.pm_enable = pm_on != 0;
+  assign mgr_cfg.isolated = 1'b0;
+  // range 0 homes at socket 1, range 1 at socket 0, the rest invalid
+  for (genvar r = 0; r < ADDR_RANGES; r++) begin : g_map
+    assign mgr_cfg.addr_map[r].valid = r < 2;
+    assign mgr_cfg.addr_map[r].base  = r == 0 ? REMOTE_BASE : LOCAL_BASE;
+    assign mgr_cfg.addr_map[r].limit = r == 0 ? REMOTE_LIMIT : LOCAL_LIMIT;
+    assign mgr_cfg.addr_map[r].home  = r == 0 ? socket_t'(1) : socket_t'(0);
+  end
+  for (genvar u = 0; u < MGR_UNITS; u++) begin : g_switch_socket
+    assign mgr_switch_socket[u] = socket_t'(1);
+  end
+  assign mgr_link_pm[0] = pm_state[0];
+
+  sfx_power_mgr #(
+      .SOCKETS(SOCKETS)
+  ) u_power_mgr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (mgr_cfg.user),
+      .ot_group_req   (mgr_ot_req),
+      .ot_group_clk   (mgr_ot_clk),
+      .it_group_req   (mgr_it_req),
+      .it_group_clk   (mgr_it_clk),
+      .way_empty      ('1),
+      .way_retain_in  ('0),
+      .way_retain     (mgr_way_retain),
+      .fab_req_valid  (mgr_fab_valid),
+      .fab_req_addr   (mgr_fab_addr),
+      .switch_valid   ('0),
+      .switch_socket  (mgr_switch_socket),
+      .link_pm        (mgr_link_pm),
+      .link_hold      (mgr_link_hold),
+      .link_wake      (mgr_link_wake),
+      .sleep_cycles   (mgr_sleep_cycles),
+      .standby_cycles (mgr_standby_cycles),
+      .group_on_cycles(mgr_group_on_cycles),
+      .cycles         (mgr_cycles)
+  );
+
+  function automatic line_addr_t addr_in_block(logic [RANGE_ADDR_W-1:0] block);
+    line_addr_t addr;
+    addr = line_addr_t'({$urandom, $urandom});
+    addr[LINE_W-1-:RANGE_ADDR_W] = block;
+    return addr;
+  endfunction
+
+  // Drives one fabric request for one cycle, as the fabric port sees it.
+  task automatic fabric_request(line_addr_t addr);
+    @(negedge clk);
+    mgr_fab_valid = 1'b1;
+    mgr_fab_addr  = addr;
+    @(negedge clk);
+    mgr_fab_valid = 1'b0;
+  endtask
+
+  // Wake overhead from the fabric port: a request for a remote line is
+  // decoded by the power manager, and the message reaches the link after a
+  // tracker delay shorter than the exit time. Requests for local and
+  // unmapped lines must not wake the link.
+  task automatic test_pm_wake_fabric();
+    int overhead;
+    int worst;
+    longint request_at;
+    link_msg_t msg;
+    pm_state_e target;
+    worst = -1000;
+    wake_from_queue = 1'b0;
+    reset_dut();
+    wait_cycles(300);
+    for (int round = 0; round < 12; round++) begin
+      target = round < 6 ? PM_SLEEP : PM_STANDBY;
+      sleep_idle_cfg = target == PM_SLEEP ? 256 : 0;
+      wait_phy(PHY_LOW, target, 5000, $sformatf("round %0d entry", round));
+      // local and unmapped requests leave the link asleep
+      fabric_request(addr_in_block(LOCAL_BASE + RANGE_ADDR_W'($urandom_range(0, 255))));
+      fabric_request(addr_in_block(RANGE_ADDR_W'('h300 + $urandom_range(0, 255))));
+      wait_cycles(20);
+      if (phy_state != PHY_LOW || phy_pm_req[0] == PM_ACTIVE) begin
+        fail($sformatf("round %0d: a local or unmapped request woke the link", round));
+      end
+      msg = random_msg(VC_REQ, 1'b0);
+      msg.addr = addr_in_block(REMOTE_BASE + RANGE_ADDR_W'($urandom_range(0, 255)));
+      fabric_request(msg.addr);
+      request_at = cycle - 1;  // the cycle fab_req_in_valid was high
+      wait_cycles($urandom_range(2, exit_time(target) - 12));
+      queue_hdr(0, VC_REQ, msg);
+      while (!first_wire[0].exists(msg.addr)) @(posedge clk);
+      overhead = int'(first_wire[0][msg.addr] - request_at) - exit_time(target);
+      $display("round %0d %s: request %0d, first flit %0d, overhead %0d cycles", round,
+               target.name(), request_at, first_wire[0][msg.addr], overhead);
+      if (overhead > worst) worst = overhead;
+      drain(20000);
+    end
+    $display("pm_wake_fabric: largest overhead from the fabric port %0d cycles, limit 8", worst);
+    if (worst > 8) fail($sformatf("wake overhead %0d above 8", worst));
+    final_checks();
+  endtask
+
+  // The power manager's counters against the PHY model and an independent
+  // count of enabled tracker groups.
+  longint ref_group_on = 0;
+  longint ref_cycles = 0;
+  logic [GROUPS-1:0] ref_ot_enable_d = '0;
+  logic [GROUPS-1:0] ref_it_enable_d = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_group_on <= 0;
+      ref_cycles <= 0;
+      ref_ot_enable_d <= '0;
+      ref_it_enable_d <= '0;
+    end else begin
+      ref_cycles <= ref_cycles + 1;
+      ref_ot_enable_d <= mgr_ot_req | mgr_force_on;
+      ref_it_enable_d <= mgr_it_req | mgr_force_on;
+      ref_group_on <= ref_group_on + $countones(ref_ot_enable_d) + $countones(ref_it_enable_d);
+    end
+  end
+
+  // The tests release rst_n at a rising edge, so the counters are compared
+  // from a start point a few cycles after reset.
+  task automatic test_pm_counters();
+    longint phy_sleep;
+    longint phy_standby;
+    longint group_on_start;
+    longint ref_group_on_start;
+    longint cycles_start;
+    longint ref_cycles_start;
+    int slack;
+    reset_dut();
+    wait_cycles(4);
+    @(negedge clk);
+    group_on_start = longint'(mgr_group_on_cycles);
+    ref_group_on_start = ref_group_on;
+    cycles_start = longint'(mgr_cycles);
+    ref_cycles_start = ref_cycles;
+    residency_on = 1'b1;
+    fork
+      begin
+        while (residency_on) begin
+          @(negedge clk);
+          mgr_ot_req = GROUPS'($urandom) & GROUPS'($urandom);
+          mgr_it_req = GROUPS'($urandom) & GROUPS'($urandom) & GROUPS'($urandom);
+          if ($urandom_range(0, 99) == 0) mgr_force_on = GROUPS'($urandom);
+        end
+      end
+    join_none
+    for (int round = 0; round < 6; round++) begin
+      wait_phy(PHY_LOW, PM_SLEEP, 5000, $sformatf("round %0d sleep", round));
+      wait_cycles($urandom_range(100, 2000));
+      pm_burst(30, 50000);
+    end
+    wait_cycles(500);
+    residency_on = 1'b0;
+    @(posedge clk);
+    #0;
+    phy_sleep = pm_cycles[PM_SLEEP];
+    phy_standby = pm_cycles[PM_STANDBY];
+    // the link learns of an entry one cycle after the PHY acknowledges it
+    slack = 2 * (pm_entries[PM_SLEEP] + pm_entries[PM_STANDBY]) + 2;
+    $display("sleep cycles: counter %0d, PHY %0d; standby cycles: counter %0d, PHY %0d",
+             mgr_sleep_cycles[0], phy_sleep, mgr_standby_cycles[0], phy_standby);
+    $display(
+        "from the start point, group-on cycles: counter %0d, reference %0d; cycles: counter %0d, reference %0d",
+        longint'(mgr_group_on_cycles) - group_on_start, ref_group_on - ref_group_on_start,
+        longint'(mgr_cycles) - cycles_start, ref_cycles - ref_cycles_start);
+    if (longint'(mgr_sleep_cycles[0]) > phy_sleep + slack ||
+        longint'(mgr_sleep_cycles[0]) + slack < phy_sleep) begin
+      fail("sleep cycle counter differs from the PHY model");
+    end
+    if (longint'(mgr_standby_cycles[0]) > phy_standby + slack ||
+        longint'(mgr_standby_cycles[0]) + slack < phy_standby) begin
+      fail("standby cycle counter differs from the PHY model");
+    end
+    if (longint'(mgr_group_on_cycles) - group_on_start != ref_group_on - ref_group_on_start) begin
+      fail("group-on counter differs");
+    end
+    if (longint'(mgr_cycles) - cycles_start != ref_cycles - ref_cycles_start) begin
+      fail("cycle counter differs");
+    end
+    if (phy_sleep == 0 || phy_standby == 0) fail("no sleep or standby cycles to count");
+    final_checks();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // LINK SWITCH, DUO
   // ---------------------------------------------------------------------------
   sfx_stream_if #(
@@ -1596,6 +2405,9 @@ module tb_link;
     void'($value$plusargs("bi_percent=%d", bi_percent));
     void'($value$plusargs("filter_delay=%d", filter_delay));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("pm=%d", pm_on));
+    void'($value$plusargs("standby_idle=%d", standby_idle_cfg));
+    void'($value$plusargs("sleep_idle=%d", sleep_idle_cfg));
     debug = $test$plusargs("debug");
     if (latency < 1 || latency > LATENCY_MAX) $fatal(1, "latency %0d out of range", latency);
     void'($urandom(seed));
@@ -1631,6 +2443,15 @@ module tb_link;
       "switch_routes": test_switch();
       "reset_traffic": test_reset_traffic();
       "class_out_of_credit": test_class_out_of_credit();
+      "pm_enter_exit": test_pm_enter_exit();
+      "pm_abort": test_pm_abort();
+      "pm_handshake_crc": test_pm_handshake_crc();
+      "replay_sleep_entry": test_replay_sleep_entry();
+      "pm_wake_latency": test_pm_wake_latency();
+      "pm_residency_bursty": test_pm_residency_bursty();
+      "pm_wake_fabric": test_pm_wake_fabric();
+      "pm_counters": test_pm_counters();
+      "pm_random": test_pm_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish();

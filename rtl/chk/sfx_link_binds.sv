@@ -5,7 +5,17 @@ bind sfx_link sfx_link_chk u_link_chk (
     .enable      (enable),
     .fatal       (fatal),
     .phy_tx_valid(phy_tx_valid),
-    .phy_pm_req  (phy_pm_req)
+    .phy_pm_req  (phy_pm_req),
+    .phy_pm_ack  (phy_pm_ack),
+    .pm_fsm      (pm_fsm),
+    .pm_entry    (pm_entry),
+    .pm_tx_on    (pm_tx_on),
+    .pm_seq_stop (pm_seq_stop),
+    .seq_sent    (seq_sent),
+    .pm_flit_send(pm_flit_send),
+    .pm_flit_sent(pm_flit_sent),
+    .pm_flit_ctl (pm_flit_ctl),
+    .replay_empty(u_tx.window_used == '0 && !u_tx.replay_active)
 );
 
 bind sfx_link_tx sfx_link_tx_chk u_tx_chk (

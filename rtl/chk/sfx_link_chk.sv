@@ -1,20 +1,67 @@
-// Checker for sfx_link: fatal state and a quiet PHY while the link is unusable.
+// Checker for sfx_link: fatal state, quiet PHY, power requests and the handshake flit.
 module sfx_link_chk
   import sfx_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      enable,
-    input logic      fatal,
-    input logic      phy_tx_valid,
-    input pm_state_e phy_pm_req
+    input logic            clk,
+    input logic            rst_n,
+    input logic            enable,
+    input logic            fatal,
+    input logic            phy_tx_valid,
+    input pm_state_e       phy_pm_req,
+    input logic            phy_pm_ack,
+    input logic      [2:0] pm_fsm,
+    input logic            pm_entry,
+    input logic            pm_tx_on,
+    input logic            pm_seq_stop,
+    input logic            seq_sent,
+    input logic            pm_flit_send,
+    input logic            pm_flit_sent,
+    input link_ctl_e       pm_flit_ctl,
+    input logic            replay_empty   // no unacknowledged flit and no replay running
 );
 
+  // encodings of the link's power states
+  localparam logic [2:0] PM_ST_REQUEST = 3'd1;
+  localparam logic [2:0] PM_ST_COMMIT = 3'd3;
+  localparam logic [2:0] PM_ST_LOW = 3'd4;
+
+  // LINK STATE
   a_fatal_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) fatal |=> fatal);
   a_quiet_when_unusable :
   assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !phy_tx_valid);
-  a_pm_active :
-  assert property (@(posedge clk) phy_pm_req == PM_ACTIVE);
+
+  // PHY POWER REQUESTS
+  a_quiet_when_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_pm_req != PM_ACTIVE && phy_pm_ack |-> !phy_tx_valid);
+  a_quiet_until_active :
+  assert property (@(posedge clk) disable iff (!rst_n) !pm_tx_on |=> !phy_tx_valid);
+  a_pm_req_encoding :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_pm_req != pm_state_e'(2'd3));
+  a_low_request_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_pm_req != PM_ACTIVE |-> pm_fsm == PM_ST_COMMIT || pm_fsm == PM_ST_LOW);
+
+  // DR-4: nothing can need a replay once the PHY has entered
+  a_replay_empty_at_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_entry |-> replay_empty);
+
+  // SEQUENCED FLITS STOP DURING THE HANDSHAKE
+  a_no_sequenced_in_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pm_fsm == PM_ST_REQUEST || pm_fsm == PM_ST_COMMIT |-> !seq_sent);
+  a_stop_in_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pm_fsm == PM_ST_REQUEST || pm_fsm == PM_ST_COMMIT |-> pm_seq_stop);
+  a_no_sequenced_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !pm_tx_on |-> !seq_sent);
+
+  // HANDSHAKE FLIT
+  a_pm_flit_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pm_flit_send |-> pm_flit_ctl != LCTL_REPLAY_REQ);
+  a_pm_flit_sent_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_flit_sent |-> pm_flit_send && pm_tx_on);
 
 endmodule

@@ -10,12 +10,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_ram_1r1w.sv" -match "*'macro_rdata'*
 // way_empty is read only by the bound checker sfx_power_mgr_chk.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'way_empty'*"
 
-// LINK POWER STATES
-// These signals are for the link power states, which are not built yet. The
-// waivers go when the link reads them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_cfg_if.sv" -match "*'standby_idle'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_cfg_if.sv" -match "*'sleep_idle'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_cfg_if.sv" -match "*'pm_enable'*"
+// LINK BUSY
+// Each link checks its own busy state before power entry, so the bridge has no
+// reader of the busy vector. It stays on the port for status and the quad build.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_bridge.sv" -match "*'lk_busy'*"
 
 // INTERFACE CLOCKS
