@@ -60,7 +60,7 @@
 /* TUNING */
 #define SFX_ROTATE_QUANTUM           0x020u
 #define SFX_ROTATE_QUANTUM_MASK      0x0000FFFFu
-#define SFX_ROTATE_QUANTUM_RESET     64u
+#define SFX_ROTATE_QUANTUM_RESET     1u
 
 #define SFX_REPLAY_LIMIT             0x024u
 #define SFX_REPLAY_LIMIT_MASK        0x000000FFu
@@ -129,9 +129,9 @@
 #define SFX_CRC_COUNT                0x054u
 
 /* INTERRUPT */
-/* irq = (IRQ_STATUS & IRQ_ENABLE) != 0. IRQ_STATUS reads the sticky error bits. */
+/* IRQ_STATUS = ERR_STATUS & IRQ_ENABLE, and irq is set while it is not zero. */
 #define SFX_IRQ_ENABLE               0x060u
-#define SFX_IRQ_ENABLE_RESET         0x000001FEu
+#define SFX_IRQ_ENABLE_RESET         0x000000F0u
 #define SFX_IRQ_STATUS               0x064u
 
 /* ADDRESS MAP */

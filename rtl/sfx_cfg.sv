@@ -96,7 +96,9 @@ module sfx_cfg
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // reset values
-  localparam logic [15:0] ROTATE_QUANTUM_RESET = 16'd64;
+  localparam logic [15:0] ROTATE_QUANTUM_RESET = 16'd1;
+  // fatal link errors, unmatched messages and isolation interrupt by default
+  localparam logic [ERR_BITS-1:0] IRQ_ENABLE_RESET = ERR_BITS'(32'h0000_00F0);
   localparam logic [7:0] REPLAY_LIMIT_RESET = 8'd8;
   localparam logic [7:0] BI_PACK_TIMEOUT_RESET = 8'd16;
   localparam logic [7:0] FILTER_WAKE_DELAY_RESET = 8'd8;
@@ -247,7 +249,7 @@ module sfx_cfg
       REG_ERR_COUNT: read_data = err_count;
       REG_CRC_COUNT: read_data = crc_count;
       REG_IRQ_ENABLE: read_data[ERR_BITS-1:0] = irq_enable_q;
-      REG_IRQ_STATUS: read_data[ERR_BITS-1:0] = err_status;
+      REG_IRQ_STATUS: read_data[ERR_BITS-1:0] = err_status & irq_enable_q;
       REG_GROUP_ON: read_data = group_on_cycles;
       REG_CYCLES: read_data = cycles;
       default: begin
@@ -309,7 +311,7 @@ module sfx_cfg
       filter_wake_delay_q <= FILTER_WAKE_DELAY_RESET;
       standby_idle_q      <= STANDBY_IDLE_RESET;
       sleep_idle_q        <= SLEEP_IDLE_RESET;
-      irq_enable_q        <= ERR_DEFINED;
+      irq_enable_q        <= IRQ_ENABLE_RESET;
     end else if (write) begin
       case (offset)
         REG_CTRL: begin

@@ -56,13 +56,14 @@ module sfx_cfg_err_log
   always_comb begin
     winner = '0;
     for (int s = SOURCES - 1; s >= 0; s--) begin
-      if (counted[s]) begin
+      if (counted[s] && !crc_event[s]) begin
         winner = events[s];
       end
     end
   end
 
-  assign any_event = |counted;
+  // CRC errors only set their sticky bit and count in CRC_COUNT
+  assign any_event = |(counted & ~crc_event);
 
   // STICKY BITS
   assign status_kept = status & ~clear;
@@ -94,7 +95,7 @@ module sfx_cfg_err_log
     total_events = '0;
     crc_events   = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      total_events = total_events + SOURCE_W'(counted[s]);
+      total_events = total_events + SOURCE_W'(counted[s] && !crc_event[s]);
       crc_events   = crc_events + SOURCE_W'(crc_event[s]);
     end
   end

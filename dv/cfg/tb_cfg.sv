@@ -38,7 +38,7 @@ module tb_cfg;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] BUILD_VALUE = {8'd16, 8'd64, 8'd64, 4'd1, 4'd2};
   localparam logic [31:0] CTRL_RESET = 32'h0000_0001;
-  localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_01FE;
+  localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_00F0;
 
   typedef struct {
     logic [11:0] offset;
@@ -51,7 +51,7 @@ module tb_cfg;
 
   initial begin
     rw_regs[0] = '{CTRL, CTRL_RESET, 32'h0000_FF01};
-    rw_regs[1] = '{ROTATE_QUANTUM, 32'd64, 32'h0000_FFFF};
+    rw_regs[1] = '{ROTATE_QUANTUM, 32'd1, 32'h0000_FFFF};
     rw_regs[2] = '{REPLAY_LIMIT, 32'd8, 32'h0000_00FF};
     rw_regs[3] = '{BI_PACK_TIMEOUT, 32'd16, 32'h0000_00FF};
     rw_regs[4] = '{FILTER_WAKE_DELAY, 32'd8, 32'h0000_00FF};
@@ -423,7 +423,7 @@ module tb_cfg;
                 ) | err_bit(ERR_CRC));
     expect_read("ERR_FIRST kept", ERR_FIRST, first_word(ERR_NO_ENTRY, SRC_OUT_TRACKER));
     expect_read("ERR_ADDR_LO kept", ERR_ADDR_LO, addr_a[31:0]);
-    expect_read("ERR_COUNT three", ERR_COUNT, 32'd3);
+    expect_read("ERR_COUNT without CRC", ERR_COUNT, 32'd2);
     expect_read("CRC_COUNT three", CRC_COUNT, 32'd1);
 
     // clearing one bit keeps the first error
@@ -433,14 +433,21 @@ module tb_cfg;
     apb_write(ERR_STATUS, 32'h0);
     expect_read("ERR_STATUS after zero write", ERR_STATUS, err_bit(ERR_UNMAPPED) | err_bit(ERR_CRC
                 ));
-    check("irq after W1C", 64'(irq), 64'(1));
+    check("irq after W1C, remaining codes not enabled", 64'(irq), 64'(0));
 
     // clearing every bit re-arms the log
     apb_write(ERR_STATUS, 32'hFFFF_FFFF);
     expect_read("ERR_STATUS cleared", ERR_STATUS, 32'h0);
     expect_read("ERR_FIRST re-armed", ERR_FIRST, 32'h0);
-    expect_read("ERR_COUNT kept", ERR_COUNT, 32'd3);
+    expect_read("ERR_COUNT kept", ERR_COUNT, 32'd2);
     check("irq cleared", 64'(irq), 64'(0));
+
+    // a CRC error alone is counted and sticky, never the first error
+    pulse_events(none, none, none, none, none, make_event(ERR_CRC, SRC_LINK0, addr_a));
+    expect_read("ERR_FIRST after CRC only", ERR_FIRST, 32'h0);
+    expect_read("ERR_STATUS after CRC only", ERR_STATUS, err_bit(ERR_CRC));
+    expect_read("CRC_COUNT after CRC only", CRC_COUNT, 32'd2);
+    expect_read("ERR_COUNT after CRC only", ERR_COUNT, 32'd2);
 
     // same cycle: the lowest source wins
     pulse_events(none, none, make_event(ERR_NOT_HOME, SRC_IN_TRACKER, addr_b), none, make_event(
@@ -448,20 +455,20 @@ module tb_cfg;
     expect_read("ERR_FIRST same cycle", ERR_FIRST, first_word(ERR_NOT_HOME, SRC_IN_TRACKER));
     expect_read("ERR_ADDR_LO same cycle", ERR_ADDR_LO, addr_b[31:0]);
     expect_read("ERR_ADDR_HI same cycle", ERR_ADDR_HI, 32'(addr_b[41:32]));
-    expect_read("ERR_COUNT six", ERR_COUNT, 32'd6);
-    expect_read("CRC_COUNT two", CRC_COUNT, 32'd2);
+    expect_read("ERR_COUNT four", ERR_COUNT, 32'd4);
+    expect_read("CRC_COUNT three", CRC_COUNT, 32'd3);
 
     // two CRC errors in one cycle count twice
     pulse_events(none, none, none, make_event(ERR_CRC, SRC_EXPORT, '0), none, make_event(
                  ERR_CRC, SRC_LINK0, '0));
-    expect_read("CRC_COUNT four", CRC_COUNT, 32'd4);
-    expect_read("ERR_COUNT eight", ERR_COUNT, 32'd8);
+    expect_read("CRC_COUNT five", CRC_COUNT, 32'd5);
+    expect_read("ERR_COUNT still four", ERR_COUNT, 32'd4);
 
     // an event without valid is ignored whatever its code
     pulse_events(none, none, none, none, none,
                  '{valid: 1'b0, code: ERR_CRC, source: SRC_LINK0, addr: addr_a});
-    expect_read("CRC_COUNT after invalid event", CRC_COUNT, 32'd4);
-    expect_read("ERR_COUNT after invalid event", ERR_COUNT, 32'd8);
+    expect_read("CRC_COUNT after invalid event", CRC_COUNT, 32'd5);
+    expect_read("ERR_COUNT after invalid event", ERR_COUNT, 32'd4);
 
     // interrupt enables
     apb_write(IRQ_ENABLE, 32'h0);
@@ -473,8 +480,7 @@ module tb_cfg;
     pulse_events(none, make_event(ERR_REMOTE_ERROR, SRC_OUT_TRACKER, addr_a), none, none, none,
                  none);
     check("irq after remote error", 64'(irq), 64'(1));
-    expect_read("IRQ_STATUS all", IRQ_STATUS, err_bit(ERR_NOT_HOME) | err_bit(ERR_NO_ENTRY
-                ) | err_bit(ERR_CRC) | err_bit(ERR_REMOTE_ERROR));
+    expect_read("IRQ_STATUS enabled only", IRQ_STATUS, err_bit(ERR_REMOTE_ERROR));
   endtask
 
   task automatic expect_isolated(logic isolated, string what);
@@ -508,7 +514,7 @@ module tb_cfg;
     apb_write(ROTATE_QUANTUM, 32'd7);
     apply_reset(1'b0);
     expect_isolated(1'b1, "second bridge reset");
-    expect_read("ROTATE_QUANTUM after bridge reset", ROTATE_QUANTUM, 32'd64);
+    expect_read("ROTATE_QUANTUM after bridge reset", ROTATE_QUANTUM, 32'd1);
 
     apply_reset(1'b1);
     expect_isolated(1'b0, "platform reset after isolation");
@@ -541,7 +547,7 @@ module tb_cfg;
       @(negedge clk);
     end
     check("wait states after reset", 64'(waits <= MAX_WAIT_STATES), 64'(1));
-    check("read held through reset", 64'(prdata), 64'(64));
+    check("read held through reset", 64'(prdata), 64'(1));
     check("PSLVERR held through reset", 64'(pslverr), 64'(0));
     @(negedge clk);
     psel = 1'b0;
