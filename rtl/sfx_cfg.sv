@@ -97,8 +97,6 @@ module sfx_cfg
 
   // reset values
   localparam logic [15:0] ROTATE_QUANTUM_RESET = 16'd1;
-  // fatal link errors, unmatched messages and isolation interrupt by default
-  localparam logic [ERR_BITS-1:0] IRQ_ENABLE_RESET = ERR_BITS'(32'h0000_00F0);
   localparam logic [7:0] REPLAY_LIMIT_RESET = 8'd8;
   localparam logic [7:0] BI_PACK_TIMEOUT_RESET = 8'd16;
   localparam logic [7:0] FILTER_WAKE_DELAY_RESET = 8'd8;
@@ -108,6 +106,8 @@ module sfx_cfg
 
   // error bits: one per err_code_e value, ERR_NONE never set
   localparam int ERR_BITS = 2 ** $bits(err_code_e);
+  // fatal link errors, unmatched messages and isolation interrupt by default
+  localparam logic [ERR_BITS-1:0] IRQ_ENABLE_RESET = ERR_BITS'(32'h0000_00F0);
   localparam logic [ERR_BITS-1:0] ERR_DEFINED = ERR_BITS'(16'h01FE);  // codes 1 to 8
 
   // field positions
