@@ -8,7 +8,7 @@ VLT := rtl/lint/verilator.vlt
 ELAB_OUT := build/elab
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test model synth pnr
+.PHONY: all lint elab test mutants formal model synth pnr
 
 all: lint elab test
 
@@ -28,6 +28,14 @@ elab:
 
 test:
 	python3 dv/run_tests.py -j $(JOBS)
+
+# Deliberate one-line faults of dv/mutants/mutants.tsv, each applied to a copy.
+mutants:
+	python3 dv/mutants/run.py -j $(JOBS)
+
+# SymbiYosys link proofs with their planted faults, and the concurrent checker run.
+formal:
+	bash dv/formal/run.sh
 
 model:
 	bash dv/model/run.sh

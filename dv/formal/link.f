@@ -1,0 +1,11 @@
+sfx_pkg.sv
+sfx_link_ctl_if.sv
+fakeregfile_64x64.sv
+fakeregfile_128x64.sv
+sfx_ram_1r1w.sv
+sfx_link_txq.sv
+sfx_link_rxq.sv
+sfx_link_tx.sv
+sfx_link_rx.sv
+sfx_link_crc16_cut.sv
+sfx_link_pair_fv.sv

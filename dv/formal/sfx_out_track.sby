@@ -1,0 +1,39 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -f out_track.f --top sfx_out_track_fv
+hierarchy -top sfx_out_track_fv
+proc
+flatten
+opt_clean
+opt_expr
+opt_clean
+
+[files]
+out_track.f
+../../rtl/sfx_pkg.sv
+../../rtl/sfx_out_pkg.sv
+../../rtl/sfx_cfg_if.sv
+../../rtl/sfx_req_arb_if.sv
+../../rtl/sfx_stream_if.sv
+../../rtl/sfx_search_if.sv
+../../rtl/macros/fakeregfile_64x64.sv
+../../rtl/macros/fakeregfile_128x64.sv
+../../rtl/sfx_ram_1p.sv
+../../rtl/sfx_ram_1r1w.sv
+../../rtl/sfx_fabric_fifo.sv
+../../rtl/sfx_out_alloc_arb.sv
+../../rtl/sfx_out_alloc.sv
+../../rtl/sfx_out_cam.sv
+../../rtl/sfx_out_entry_bank.sv
+../../rtl/sfx_out_entry_ctrl.sv
+../../rtl/sfx_out_msg_send.sv
+../../rtl/sfx_out_datapath.sv
+../../rtl/sfx_out_search.sv
+../../rtl/sfx_out_tracker.sv
+sfx_out_track_fv.sv
