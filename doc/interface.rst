@@ -1091,9 +1091,6 @@ Power
 Link power states
 ~~~~~~~~~~~~~~~~~
 
-The link power states are built later. The rules below are the ones the power
-manager will implement and the tests will check.
-
 Each link is in active, standby or sleep (``pm_state_e`` PM_ACTIVE 0,
 PM_STANDBY 1, PM_SLEEP 2). The power manager of each link counts idle cycles, in
 which the link neither sends nor accepts a sequenced flit, and restarts the
@@ -1137,9 +1134,22 @@ starts an exit. A
 handshake flit with a bad CRC is dropped and the sender resends it, and the
 receiver's replay request that the drop causes finds nothing to resend. When
 both ends send LCTL_PM_REQ, the request of the lower socket number wins and the
-other end answers it as responder. Because both replay buffers are empty at the
-commit point, a replay that a receiver still awaits then can only follow a
-dropped idle or link flit, and it is cleared on entry.
+other end answers it as responder.
+
+A few rules settle races in the handshake:
+
+* A withdrawal ends on an LCTL_PM_NAK that carries PM_ACTIVE, or on a sequenced
+  flit from the responder.
+* A request is declined only by an LCTL_PM_NAK that carries its own target.
+* A committed responder backs out when it receives a request or an
+  acknowledgement for another state.
+* Only local work restarts the idle count. A wake from the peer does not, so a
+  link in standby can still reach ``SLEEP_IDLE`` and move on to sleep.
+* The link ignores ``phy_pm_ack`` in the cycle after it changes ``phy_pm_req``.
+
+Because both replay buffers are empty at the commit point, a replay that a
+receiver still awaits then can only follow a dropped idle or link flit, and it
+is cleared on entry.
 
 A new request or snoop that needs the link, or ``phy_wake``, starts an exit. The
 bridge sets ``phy_pm_req`` to PM_ACTIVE, the PHY raises ``phy_wake`` at the far
@@ -1369,15 +1379,15 @@ STATUS                 0x010   0 filter_ready              RO    0              
 STATUS                         1 isolated                  RO    see text       set by a bridge-only reset, cleared only by a platform reset
 STATUS                         6:4 link_up                 RO    0              ``phy_link_up`` per link
 STATUS                         10:8 link_fatal             RO    0              fatal link error per link
-STATUS                         21:16 link_pm               RO    0              ``pm_state_e`` of link ``l`` in bits 17+2l:16+2l (built later, reads 0)
-CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep (built later)
+STATUS                         21:16 link_pm               RO    0              ``pm_state_e`` of link ``l`` in bits 17+2l:16+2l 
+CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep
 CTRL                           15:8 group_force_on         RW    0              keep tracker group ``g`` clocked in both trackers
 ROTATE_QUANTUM         0x020   15:0                        RW    1              allocations between pointer advances, 0 acts as 1
 REPLAY_LIMIT           0x024   7:0                         RW    8              resends of one flit before a fatal link error
 BI_PACK_TIMEOUT        0x028   7:0                         RW    16             cycles a back-invalidation header may wait for packing
 FILTER_WAKE_DELAY      0x02C   7:0                         RW    8              cycles from retention exit of a way to its first write
-STANDBY_IDLE           0x030   15:0                        RW    64             idle cycles before standby, 0 disables (built later)
-SLEEP_IDLE             0x034   15:0                        RW    1024           idle cycles before sleep, 0 disables (built later)
+STANDBY_IDLE           0x030   15:0                        RW    64             idle cycles before standby, 0 disables
+SLEEP_IDLE             0x034   15:0                        RW    1024           idle cycles before sleep, 0 disables
 ERR_STATUS             0x040   8:1                         RW1C  0              sticky bit per ``err_code_e`` value
 ERR_FIRST              0x044   31 valid                    RO    0              first error captured
 ERR_FIRST                      11:8 source                 RO    0              ``err_source_e`` of the first error
@@ -1394,8 +1404,8 @@ ADDR_ATTR r            0x108   0 valid, 5:4 home           RW    0              
 LINK_DATA_FIRST l      0x200   31:0                        RO    0              data flits sent for the first time on link ``l``, at 0x200 + 32l
 LINK_SLOTS l           0x204   31:0                        RO    0              flit slots of link ``l`` while up and active
 LINK_REPLAYED l        0x208   31:0                        RO    0              flits resent on link ``l``
-LINK_SLEEP l           0x20C   31:0                        RO    0              cycles link ``l`` spent in sleep (built later)
-LINK_STANDBY l         0x210   31:0                        RO    0              cycles link ``l`` spent in standby (built later)
+LINK_SLEEP l           0x20C   31:0                        RO    0              cycles link ``l`` spent in sleep
+LINK_STANDBY l         0x210   31:0                        RO    0              cycles link ``l`` spent in standby
 GROUP_ON               0x280   31:0                        RO    0              enabled group-cycles, summed over the 16 groups of both trackers
 CYCLES                 0x284   31:0                        RO    0              cycles since reset
 =====================  ======  ==========================  ====  =============  ===================================================================
@@ -1404,7 +1414,8 @@ Notes on the fields:
 
 * ``STATUS.isolated`` reads 1 after a bridge-only reset and 0 after a platform
   reset.
-* The 0x200 counters are built later. They count from reset and wrap at 2^32.
+* LINK_DATA_FIRST, LINK_SLOTS and LINK_REPLAYED are not built yet and answer
+  with ``apb_pslverr``. The other counters count from reset and wrap at 2^32.
   The duo build has only link 0, so its link 1 and link 2 blocks (0x220 to
   0x250) are unmapped.
 * ERR_CRC sets its sticky bit and counts in ``CRC_COUNT`` only. It is neither
@@ -1428,8 +1439,9 @@ Measuring the targets
 The targets are those of the requirements. ``make test`` measures them with
 testbench monitors on the top-level ports and the PHY model, independent of the
 bridge's own counters, and the test reports the figure with the name of the
-test. The power targets need the link power states, which are built later, so
-their tests are not yet in the list.
+test. The system tests of the power targets are not yet in the list. The link
+testbench measures sleep residency and the wake overhead at link level
+(``link/pm_residency_bursty``, ``link/pm_wake_fabric``).
 
 .. list-table::
    :header-rows: 1
@@ -1455,16 +1467,16 @@ their tests are not yet in the list.
      - at least 50 %
      - cycles in sleep over all cycles, with the PHY times of the section on
        power
-     - ``sys/pm_residency`` (later)
+     - ``sys/pm_residency`` (not yet written)
    * - tracker clock enables at that load
      - at most 15 %
      - enabled group-cycles over all group-cycles
-     - ``sys/pm_residency`` (later)
+     - ``sys/pm_residency`` (not yet written)
    * - wake overhead
      - at most 8 cycles
      - request at the fabric port to its first flit at the PHY, minus the PHY's
        exit time
-     - ``sys/pm_wake`` (later)
+     - ``sys/pm_wake`` (not yet written)
 
 Link slot efficiency follows the memory-bandwidth-efficiency measure of the
 thesis The Microcode Level Timeslicing Processor Architecture (section 1.2),
