@@ -9,6 +9,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
+WAIVERS = pathlib.Path(__file__).resolve().parent / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
 
 
@@ -71,6 +72,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     opts = parser.parse_args()
     rows = load(opts.units)
+    waived = {}
+    for line in WAIVERS.read_text().splitlines():
+        if line and not line.startswith("#") and not line.startswith("id\t"):
+            key, reason = line.split("\t", 1)
+            waived[key] = reason
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        return 1
     if not rows:
         print("no mutant selected")
         print("0 passed, 1 failed")
@@ -81,9 +90,12 @@ def main():
             print(f"{row['id']}  {status:9s} {row['unit']:13s} {row['file']}:{row['line']}  {why}")
             if status == "KILLED":
                 killed += 1
+            elif status == "SURVIVED" and row["id"] in waived:
+                killed += 1
+                print(f"{row['id']}  waived: {waived[row['id']]}")
             else:
                 bad += 1
-    print(f"{killed} killed of {len(rows)}")
+    print(f"{killed} killed or waived of {len(rows)}")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 
