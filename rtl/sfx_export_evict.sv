@@ -112,6 +112,13 @@ module sfx_export_evict
   logic                     done_found;
   logic [EVICT_INDEX_W-1:0] done_index;
 
+  // The ports rotate, so that no entry waits forever under backpressure. A
+  // port that offered and was not taken starts at the same entry next cycle,
+  // so its output holds until accepted.
+  logic [EVICT_INDEX_W-1:0] snoop_pointer_q;
+  logic [EVICT_INDEX_W-1:0] req_pointer_q;
+  logic [EVICT_INDEX_W-1:0] job_pointer_q;
+
   always_comb begin
     free_found  = 1'b0;
     free_index  = '0;
@@ -134,21 +141,45 @@ module sfx_export_evict
         free_found = 1'b1;
         free_index = EVICT_INDEX_W'(v);
       end
-      if (entry_q[v].state == EV_SNOOP && |entry_q[v].send_mask) begin
-        snoop_found = 1'b1;
-        snoop_index = EVICT_INDEX_W'(v);
-      end
-      if (entry_q[v].state == EV_WB_REQ && !entry_q[v].taken) begin
-        req_found = 1'b1;
-        req_index = EVICT_INDEX_W'(v);
-      end
-      if (entry_q[v].state == EV_WB_DATA || entry_q[v].state == EV_CANCEL) begin
-        job_found = 1'b1;
-        job_index = EVICT_INDEX_W'(v);
-      end
       if (entry_q[v].state == EV_DONE) begin
         done_found = 1'b1;
         done_index = EVICT_INDEX_W'(v);
+      end
+    end
+    for (int n = EVICT_ENTRIES - 1; n >= 0; n--) begin
+      logic [EVICT_INDEX_W-1:0] k;
+      k = snoop_pointer_q + EVICT_INDEX_W'(n);
+      if (entry_q[k].state == EV_SNOOP && |entry_q[k].send_mask) begin
+        snoop_found = 1'b1;
+        snoop_index = k;
+      end
+      k = req_pointer_q + EVICT_INDEX_W'(n);
+      if (entry_q[k].state == EV_WB_REQ && !entry_q[k].taken) begin
+        req_found = 1'b1;
+        req_index = k;
+      end
+      k = job_pointer_q + EVICT_INDEX_W'(n);
+      if (entry_q[k].state == EV_WB_DATA || entry_q[k].state == EV_CANCEL) begin
+        job_found = 1'b1;
+        job_index = k;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_pointer_q <= '0;
+      req_pointer_q   <= '0;
+      job_pointer_q   <= '0;
+    end else begin
+      if (snoop_valid) begin
+        snoop_pointer_q <= snoop_ready ? snoop_index + 1'b1 : snoop_index;
+      end
+      if (wb_req_valid) begin
+        req_pointer_q <= wb_req_ready ? req_index + 1'b1 : req_index;
+      end
+      if (job_valid) begin
+        job_pointer_q <= job_ready ? job_index + 1'b1 : job_index;
       end
     end
   end

@@ -324,6 +324,7 @@ module sfx_export_snoop
 
   logic [CTX_W-1:0] pointer_q[PORTS];
   logic [PORTS-1:0] granted;
+  logic [PORTS-1:0] stalled;  // offered on an output and not taken
   logic [CTX_W-1:0] granted_index[PORTS];
 
   assign lookup_sel       = rotate(want_lookup, pointer_q[PORT_FILTER]);
@@ -363,10 +364,29 @@ module sfx_export_snoop
   logic           filter_accept;
   logic           filter_self;
 
-  assign filter_write = write_sel[CTX_W];
-  assign filter_sel   = filter_write ? write_sel : lookup_sel;
-  assign filter_ctx   = ctx_q[filter_sel[CTX_W-1:0]];
-  assign filter_self  = filter_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES);
+  // A request that the filter did not take is offered again unchanged.
+  logic           filter_stall_q;
+  logic           filter_stall_write_q;
+  logic [CTX_W:0] filter_stall_sel_q;
+
+  assign filter_write = filter_stall_q ? filter_stall_write_q : write_sel[CTX_W];
+  assign filter_sel   = filter_stall_q ? filter_stall_sel_q : filter_write ? write_sel : lookup_sel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filter_stall_q <= 1'b0;
+    end else begin
+      filter_stall_q <= filter.req_valid && !filter.req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    filter_stall_write_q <= filter_write;
+    filter_stall_sel_q   <= filter_sel;
+  end
+
+  assign filter_ctx  = ctx_q[filter_sel[CTX_W-1:0]];
+  assign filter_self = filter_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES);
 
   function automatic logic [PIN_W-1:0] pin_of(logic [CTX_W-1:0] c);
     return (c < CTX_W'(IN_ENTRIES)) ? PIN_W'(PIN_IN_BASE) + PIN_W'(c) :
@@ -437,9 +457,19 @@ module sfx_export_snoop
   logic                ctx_snoop;
   logic [   CTX_W-1:0] snoop_index;
 
+  logic                evict_snoop_hold_q;  // a stalled back-invalidation keeps the port
+
   assign snoop_index = snoop_sel[CTX_W-1:0];
   assign snoop_ctx   = ctx_q[snoop_index];
-  assign ctx_snoop   = snoop_sel[CTX_W];
+  assign ctx_snoop   = snoop_sel[CTX_W] && !evict_snoop_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evict_snoop_hold_q <= 1'b0;
+    end else begin
+      evict_snoop_hold_q <= !ctx_snoop && evict_snoop_valid && !link_snp.ready;
+    end
+  end
 
   always_comb begin
     snoop_remote = '0;
@@ -605,6 +635,10 @@ module sfx_export_snoop
     granted_index[PORT_DATA]   = data_sel[CTX_W-1:0];
     granted[PORT_REPORT]       = report_sel[CTX_W] && self_snoop_done.ready;
     granted_index[PORT_REPORT] = report_sel[CTX_W-1:0];
+    stalled                    = '0;
+    stalled[PORT_SNOOP]        = ctx_snoop && !link_snp.ready;
+    stalled[PORT_ANSWER]       = answer_sel[CTX_W] && !fab_rsp_out.ready;
+    stalled[PORT_REPORT]       = report_sel[CTX_W] && !self_snoop_done.ready;
   end
 
   always_ff @(posedge clk) begin
@@ -613,6 +647,8 @@ module sfx_export_snoop
         pointer_q[p] <= '0;
       end else if (granted[p]) begin
         pointer_q[p] <= (granted_index[p] == CTX_W'(CONTEXTS - 1)) ? '0 : granted_index[p] + 1'b1;
+      end else if (stalled[p]) begin
+        pointer_q[p] <= granted_index[p];
       end
     end
   end
@@ -667,7 +703,10 @@ module sfx_export_snoop
             ctx_d[c].pinned = filter.rsp_hit || filter.rsp_reserved;
             ctx_d[c].way    = filter.rsp_way;
             ctx_d[c].entry  = filter.rsp_hit ? filter.rsp_entry : '0;
-            if (filter.rsp_evicting && rsp_evict_match && !ctx_q[c].evict_done) begin
+            // An eviction of the line can still hold its dirty data after the
+            // reserving line's write replaced the tag, so a miss looks for it too.
+            if ((filter.rsp_evicting || !filter.rsp_hit) && rsp_evict_match &&
+                !ctx_q[c].evict_done) begin
               ctx_d[c].state       = CX_EVICT_WAIT;
               ctx_d[c].evict_index = rsp_evict_index;
             end else if (self && !filter.rsp_hit && !filter.rsp_reserved) begin
@@ -741,7 +780,8 @@ module sfx_export_snoop
               ctx_d[c].left[ctx_q[c].entry.owner] = 1'b0;
             end
           end
-          // holders behind a link that went down answer poisoned
+          // Holders behind a link that went down answer poisoned. A snoop to such a
+          // holder is withdrawn from the link port even while stalled.
           for (int j = 0; j < PRESENCE_W; j++) begin
             if (!socket_usable[holder_socket(
                     SOCKET_W'(j), cfg.socket_id

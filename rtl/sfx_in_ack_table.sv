@@ -161,11 +161,11 @@ module sfx_in_ack_table
       write_pointer_q <= '0;
       send_pointer_q  <= '0;
     end else begin
-      if (write_valid && write_ready) begin
-        write_pointer_q <= write_index + 1'b1;
+      if (write_valid) begin
+        write_pointer_q <= write_ready ? write_index + 1'b1 : write_index;
       end
-      if (rsp_valid && rsp_ready) begin
-        send_pointer_q <= send_index + 1'b1;
+      if (rsp_valid) begin
+        send_pointer_q <= rsp_ready ? send_index + 1'b1 : send_index;
       end
     end
   end

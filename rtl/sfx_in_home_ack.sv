@@ -35,6 +35,8 @@ module sfx_in_home_ack
   sink_t sink_head;
   logic  sink_empty;
   logic  sink_full;
+  logic  ack_hold_q;
+  logic  sink_first;
 
   assign sink_push = unmatched && isolated && data.op == FDAT_DATA && !data.beat && !sink_full;
 
@@ -48,7 +50,7 @@ module sfx_in_home_ack
       .rst_n    (rst_n),
       .push     (sink_push),
       .push_data('{dst: data.src, tag: data.home_tag, addr: data.addr}),
-      .pop      (!sink_empty && fab_rsp_out.ready),
+      .pop      (sink_first && fab_rsp_out.ready),
       .head     (sink_head),
       .empty    (sink_empty),
       .full     (sink_full),
@@ -56,10 +58,21 @@ module sfx_in_home_ack
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // a stalled table CompAck keeps the port ahead of a later sink entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_hold_q <= 1'b0;
+    end else begin
+      ack_hold_q <= fab_rsp_out.valid && !fab_rsp_out.ready && !sink_first;
+    end
+  end
+
+  assign sink_first = !sink_empty && !ack_hold_q;
+
   always_comb begin
     fab_rsp_out.valid = !sink_empty || ack_rsp_valid;
     fab_rsp_out.data  = ack_rsp;
-    if (!sink_empty) begin
+    if (sink_first) begin
       fab_rsp_out.data.op   = FRSP_COMP_ACK;
       fab_rsp_out.data.dst  = sink_head.dst;
       fab_rsp_out.data.src  = NODE_BRIDGE;
@@ -68,6 +81,6 @@ module sfx_in_home_ack
     end
   end
 
-  assign ack_rsp_ready = sink_empty && fab_rsp_out.ready;
+  assign ack_rsp_ready = !sink_first && fab_rsp_out.ready;
 
 endmodule

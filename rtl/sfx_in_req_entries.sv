@@ -81,6 +81,7 @@ module sfx_in_req_entries
 
     // FILTER
     input logic                             filter_accept,
+    input logic                             filter_stall,         // offered and not taken
     input logic                             filter_is_write,
     input logic          [  IN_INDEX_W-1:0] filter_index,
     input logic                             filter_rsp_mine,
@@ -161,6 +162,7 @@ module sfx_in_req_entries
       is_free[i] = st == RQ_FREE;
       want_search[i] = st == RQ_XS_SEARCH || st == RQ_WB_SEARCH;
       want_fab_req[i] = st == RQ_RD_ISSUE || st == RQ_WB_REQ;
+      // a response to a socket whose link went down is withdrawn, even while stalled
       want_link_rsp[i]     = usable && (st == RQ_ERR_RSP || st == RQ_RD_ERR_RSP ||
                                         st == RQ_WB_PULL || st == RQ_WB_COMP);
       want_send[i] = st == RQ_RD_SEND;
@@ -200,9 +202,10 @@ module sfx_in_req_entries
     PORTS
   } port_e;
 
-  logic [IN_INDEX_W-1:0] pointer_q    [PORTS];
+  logic [IN_INDEX_W-1:0] pointer_q                                      [PORTS];
   logic [     PORTS-1:0] granted;
-  logic [IN_INDEX_W-1:0] granted_index[PORTS];
+  logic [     PORTS-1:0] stalled;  // offered on an output and not taken
+  logic [IN_INDEX_W-1:0] granted_index                                  [PORTS];
 
   assign free_sel     = lowest(is_free);
   assign search_sel   = rotate(want_search, pointer_q[PORT_SEARCH]);
@@ -229,6 +232,12 @@ module sfx_in_req_entries
     granted_index[PORT_WRITE]    = filter_index;
     granted[PORT_CHECK]          = filter_accept && !filter_is_write;
     granted_index[PORT_CHECK]    = filter_index;
+    stalled                      = '0;
+    stalled[PORT_FAB_REQ]        = fab_req_sel[IN_INDEX_W] && !fab_req_ready;
+    stalled[PORT_LINK_RSP]       = req_link_rsp && !link_rsp_ready;
+    stalled[PORT_FAB_JOB]        = fab_job_sel[IN_INDEX_W] && !fab_job_ready;
+    stalled[PORT_WRITE]          = filter_stall && filter_is_write;
+    stalled[PORT_CHECK]          = filter_stall && !filter_is_write;
   end
 
   always_ff @(posedge clk) begin
@@ -237,6 +246,8 @@ module sfx_in_req_entries
         pointer_q[p] <= '0;
       end else if (granted[p]) begin
         pointer_q[p] <= granted_index[p] + 1'b1;
+      end else if (stalled[p]) begin
+        pointer_q[p] <= granted_index[p];
       end
     end
   end

@@ -59,7 +59,7 @@ module sfx_in_rsnp
     logic [OP_W-1:0] op;
     line_addr_t addr;
     tag_t src_tag;
-    logic busy_seen;  // the outbound search found a writeback awaiting its data
+    logic data_taken;  // the first search took writeback data, the outbound tracker answers
     logic answer_shared;
     logic answer_poison;
     logic answer_data;
@@ -67,8 +67,8 @@ module sfx_in_rsnp
     logic [BACKOFF_W-1:0] backoff;
   } rsnp_entry_t;
 
-  rsnp_entry_t                    entry_q      [RSNP_ENTRIES];
-  rsnp_entry_t                    entry_d      [RSNP_ENTRIES];
+  rsnp_entry_t                    entry_q          [RSNP_ENTRIES];
+  rsnp_entry_t                    entry_d          [RSNP_ENTRIES];
 
   // ---------------------------------------------------------------------------
   // SELECTION
@@ -85,6 +85,14 @@ module sfx_in_rsnp
   logic        [RSNP_INDEX_W-1:0] job_index;
   logic                           done_found;
   logic        [RSNP_INDEX_W-1:0] done_index;
+
+  // The ports rotate, so that no entry waits forever under backpressure. A
+  // port that offered and was not taken starts at the same entry next cycle,
+  // so its output holds until accepted.
+  logic        [RSNP_INDEX_W-1:0] search_pointer_q;
+  logic        [RSNP_INDEX_W-1:0] snoop_pointer_q;
+  logic        [RSNP_INDEX_W-1:0] rsp_pointer_q;
+  logic        [RSNP_INDEX_W-1:0] job_pointer_q;
 
   always_comb begin
     free_found   = 1'b0;
@@ -104,34 +112,54 @@ module sfx_in_rsnp
         free_found = 1'b1;
         free_index = RSNP_INDEX_W'(s);
       end
-      if (entry_q[s].state == RS_SNOOP) begin
-        snoop_found = 1'b1;
-        snoop_index = RSNP_INDEX_W'(s);
-      end
-      if (entry_q[s].state == RS_REPLY_RSP) begin
-        rsp_found = 1'b1;
-        rsp_index = RSNP_INDEX_W'(s);
-      end
-      if (entry_q[s].state == RS_REPLY_DATA) begin
-        job_found = 1'b1;
-        job_index = RSNP_INDEX_W'(s);
-      end
       if (entry_q[s].state == RS_DONE) begin
         done_found = 1'b1;
         done_index = RSNP_INDEX_W'(s);
       end
     end
-    // first searches ahead of repeated ones
-    for (int s = RSNP_ENTRIES - 1; s >= 0; s--) begin
-      if (entry_q[s].state == RS_RESEARCH) begin
+    for (int n = RSNP_ENTRIES - 1; n >= 0; n--) begin
+      logic [RSNP_INDEX_W-1:0] k;
+      k = search_pointer_q + RSNP_INDEX_W'(n);
+      if (entry_q[k].state == RS_SEARCH || entry_q[k].state == RS_RESEARCH) begin
         search_found = 1'b1;
-        search_index = RSNP_INDEX_W'(s);
+        search_index = k;
+      end
+      k = snoop_pointer_q + RSNP_INDEX_W'(n);
+      if (entry_q[k].state == RS_SNOOP) begin
+        snoop_found = 1'b1;
+        snoop_index = k;
+      end
+      k = rsp_pointer_q + RSNP_INDEX_W'(n);
+      if (entry_q[k].state == RS_REPLY_RSP) begin
+        rsp_found = 1'b1;
+        rsp_index = k;
+      end
+      k = job_pointer_q + RSNP_INDEX_W'(n);
+      if (entry_q[k].state == RS_REPLY_DATA) begin
+        job_found = 1'b1;
+        job_index = k;
       end
     end
-    for (int s = RSNP_ENTRIES - 1; s >= 0; s--) begin
-      if (entry_q[s].state == RS_SEARCH) begin
-        search_found = 1'b1;
-        search_index = RSNP_INDEX_W'(s);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      search_pointer_q <= '0;
+      snoop_pointer_q  <= '0;
+      rsp_pointer_q    <= '0;
+      job_pointer_q    <= '0;
+    end else begin
+      if (search_found) begin
+        search_pointer_q <= search_index + 1'b1;
+      end
+      if (fab_snp_out.valid) begin
+        snoop_pointer_q <= fab_snp_out.ready ? snoop_index + 1'b1 : snoop_index;
+      end
+      if (rsp_valid) begin
+        rsp_pointer_q <= rsp_ready ? rsp_index + 1'b1 : rsp_index;
+      end
+      if (job_valid) begin
+        job_pointer_q <= job_ready ? job_index + 1'b1 : job_index;
       end
     end
   end
@@ -176,6 +204,8 @@ module sfx_in_rsnp
     fab_snp_out.data.home_tag = HOME_TAG_W'({TAG_SNP, ENTRY_W'(snoop_index)});
   end
 
+  // A reply to a home whose link went down is withdrawn even while stalled,
+  // because the entry then frees without sending it.
   always_comb begin
     rsp_valid = rsp_found && !isolated && socket_usable[entry_q[rsp_index].socket];
     rsp.socket = entry_q[rsp_index].socket;
@@ -225,7 +255,7 @@ module sfx_in_rsnp
             entry_d[s].op            = link_snp_in.data.op;
             entry_d[s].addr          = link_snp_in.data.addr;
             entry_d[s].src_tag       = link_snp_in.data.src_tag;
-            entry_d[s].busy_seen     = 1'b0;
+            entry_d[s].data_taken    = 1'b0;
             entry_d[s].answer_shared = 1'b0;
             entry_d[s].answer_poison = 1'b0;
             entry_d[s].answer_data   = 1'b0;
@@ -240,12 +270,10 @@ module sfx_in_rsnp
         end
         RS_SEARCH_WAIT: begin
           if (search_wait_q && search_wait_index_q == RSNP_INDEX_W'(s)) begin
-            if (ot_search.rsp_state == SRCH_DATA) begin
-              entry_d[s].state = RS_DONE;
-            end else begin
-              entry_d[s].state     = RS_SNOOP;
-              entry_d[s].busy_seen = ot_search.rsp_state == SRCH_BUSY;
-            end
+            // The broadcast goes out even when the writeback data was taken,
+            // because another cache of the socket may still hold the line.
+            entry_d[s].state      = RS_SNOOP;
+            entry_d[s].data_taken = ot_search.rsp_state == SRCH_DATA;
           end
         end
         RS_SNOOP: begin
@@ -257,11 +285,14 @@ module sfx_in_rsnp
           if (answer_ok && answer_tag.index[RSNP_INDEX_W-1:0] == RSNP_INDEX_W'(s)) begin
             entry_d[s].answer_shared = answer.op == FRSP_SNP_S;
             entry_d[s].answer_poison = answer.op == FRSP_SNP_POISON;
-            if (entry_q[s].busy_seen && answer.op != FRSP_SNP_POISON) begin
-              entry_d[s].state   = RS_BACKOFF;
-              entry_d[s].backoff = BACKOFF_W'(BACKOFF);
-            end else begin
+            // A writeback that was still queued when the first search ran may
+            // have taken the agent's data meanwhile, so search again.
+            if (entry_q[s].data_taken) begin
+              entry_d[s].state = RS_DONE;
+            end else if (answer.op == FRSP_SNP_POISON) begin
               entry_d[s].state = RS_REPLY_RSP;
+            end else begin
+              entry_d[s].state = RS_RESEARCH;
             end
           end
           if (data_ok && data_pop && data_tag.index[RSNP_INDEX_W-1:0] == RSNP_INDEX_W'(s)) begin
@@ -270,7 +301,7 @@ module sfx_in_rsnp
             entry_d[s].beat0_seen    = 1'b1;
             if (entry_q[s].beat0_seen) begin
               entry_d[s].answer_data = 1'b1;
-              entry_d[s].state       = RS_REPLY_DATA;
+              entry_d[s].state       = entry_q[s].data_taken ? RS_DONE : RS_REPLY_DATA;
             end
           end
         end

@@ -353,10 +353,22 @@ module sfx_in_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   filter_entry_t                  write_value;
 
+  // A request that the filter did not take is offered again unchanged, so
+  // the source and the write or check choice of a stalled cycle are kept.
+  logic                           filter_stall_q;
+  logic                           filter_stall_ack_q;
+  logic                           filter_stall_write_q;
+  logic                           filter_stall;
+
   always_comb begin
-    req_filter_op = (write_sel[IN_INDEX_W] || check_sel[IN_INDEX_W]) &&
-                    !(ack_write_valid && ack_filter_priority_q);
-    filter_is_write = write_sel[IN_INDEX_W];
+    if (filter_stall_q) begin
+      req_filter_op   = !filter_stall_ack_q;
+      filter_is_write = filter_stall_write_q;
+    end else begin
+      req_filter_op = (write_sel[IN_INDEX_W] || check_sel[IN_INDEX_W]) &&
+                      !(ack_write_valid && ack_filter_priority_q);
+      filter_is_write = write_sel[IN_INDEX_W];
+    end
     filter_index = filter_is_write ? write_sel[IN_INDEX_W-1:0] : check_sel[IN_INDEX_W-1:0];
     filter_entry_sel = entry_q[filter_index];
   end
@@ -391,13 +403,16 @@ module sfx_in_tracker
     filter.req_way    = filter_entry_sel.way;
     filter.req_entry  = write_value;
     filter.req_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(filter_index);
-    filter.req_pin_to = PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index);
+    filter.req_pin_to = '0;
     if (req_filter_op) begin
       // an unpinned request entry moves to the CompAck table without a filter access
       filter.req_valid = !(filter_is_write && filter_entry_sel.state == RQ_RD_MOVE &&
                            !filter_entry_sel.pinned);
       filter.req_op = !filter_is_write ? FOP_CHECK :
                       (filter_entry_sel.state == RQ_RD_MOVE) ? FOP_MOVE : FOP_WRITE;
+      if (filter.req_op == FOP_MOVE) begin
+        filter.req_pin_to = PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index);
+      end
     end else if (ack_write_valid) begin
       filter.req_valid = 1'b1;
       filter.req_op    = FOP_WRITE;
@@ -410,12 +425,21 @@ module sfx_in_tracker
 
   assign filter_accept   = req_filter_op && (!filter.req_valid || filter.req_ready);
   assign ack_write_ready = !req_filter_op && filter.req_ready;
+  assign filter_stall    = filter.req_valid && !filter.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ack_filter_priority_q <= 1'b0;
-    end else if (ack_write_valid && (write_sel[IN_INDEX_W] || check_sel[IN_INDEX_W])) begin
-      ack_filter_priority_q <= !ack_filter_priority_q;
+      filter_stall_q        <= 1'b0;
+      filter_stall_ack_q    <= 1'b0;
+      filter_stall_write_q  <= 1'b0;
+    end else begin
+      if (filter.req_valid && filter.req_ready) begin
+        ack_filter_priority_q <= req_filter_op;
+      end
+      filter_stall_q       <= filter_stall;
+      filter_stall_ack_q   <= !req_filter_op;
+      filter_stall_write_q <= filter_is_write;
     end
   end
 
@@ -484,8 +508,9 @@ module sfx_in_tracker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsnp_link_priority_q <= 1'b0;
-    end else if (link_rsp_sel[IN_INDEX_W] && rsnp_rsp_valid) begin
-      rsnp_link_priority_q <= !rsnp_link_priority_q;
+    end else if (link_rsp.valid) begin
+      // a stalled message keeps the port, a taken one passes the turn
+      rsnp_link_priority_q <= req_link_rsp ^ link_rsp.ready;
     end
   end
 
@@ -529,8 +554,8 @@ module sfx_in_tracker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsnp_job_priority_q <= 1'b0;
-    end else if (send_sel[IN_INDEX_W] && rsnp_job_valid) begin
-      rsnp_job_priority_q <= !rsnp_job_priority_q;
+    end else if (link_job_valid) begin
+      rsnp_job_priority_q <= req_link_job ^ link_job_ready;
     end
   end
 
@@ -685,6 +710,7 @@ module sfx_in_tracker
       .move_valid         (move_valid),
       .move_req_index     (move_req_index),
       .filter_accept      (filter_accept),
+      .filter_stall       (filter_stall && req_filter_op),
       .filter_is_write    (filter_is_write),
       .filter_index       (filter_index),
       .filter_rsp_mine    (filter_rsp_mine),

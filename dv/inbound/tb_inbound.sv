@@ -1,5 +1,10 @@
 // Testbench for the inbound tracker and the export snoop engine of one home bridge.
+// SFX_TB_RTL_FILTER replaces the behavioral filter with rtl/sfx_sharer_filter.sv.
+`ifdef SFX_TB_RTL_FILTER
+module tb_inbound_rtlf;
+`else
 module tb_inbound;
+`endif
   import sfx_pkg::*;
 
   // ---------------------------------------------------------------------------
@@ -227,9 +232,24 @@ module tb_inbound;
   frsp_t pipe_xs[3];
   frsp_t pipe_it[3];
 
+`ifdef SFX_TB_RTL_FILTER
+  // the RTL filter's rows, read through the macro models
+  filter_entry_t rtl_row[FILTER_WAYS][FILTER_SETS];
+
+  for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_rtl_way
+    always @(posedge clk) begin
+      rtl_row[w] = u_filter.g_way[w].u_ram.g_macro.g_column[0].g_2048x39.u_macro.mem;
+    end
+  end
+
+  function automatic filter_entry_t fread(int set, int way);
+    return u_filter.way_retain[way] ? '0 : rtl_row[way][set];
+  endfunction
+`else
   function automatic filter_entry_t fread(int set, int way);
     return farray.exists(set * FILTER_WAYS + way) ? farray[set*FILTER_WAYS+way] : '0;
   endfunction
+`endif
 
   function automatic bit way_pinned(int set, int way);
     for (int s = 0; s < PIN_SLOTS; s++) begin
@@ -318,6 +338,60 @@ module tb_inbound;
     hold_xs_q <= filter_hold_xs;
   end
 
+`ifdef SFX_TB_RTL_FILTER
+  // The hold knobs sit between the DUT clients and the filter ports.
+  sfx_filter_if filter_xs_port (.clk(clk), .rst_n(rst_n));
+  sfx_filter_if filter_it_port (.clk(clk), .rst_n(rst_n));
+  err_event_t err_filter;
+  logic [FILTER_WAYS-1:0] way_empty;
+  logic [FILTER_WAYS-1:0] way_retain;
+
+`define TB_FILTER_SHIM(client, port, hold) \
+  assign port.req_valid = client.req_valid && !hold; \
+  assign client.req_ready = port.req_ready && !hold; \
+  assign port.req_op = client.req_op; \
+  assign port.req_addr = client.req_addr; \
+  assign port.req_way = client.req_way; \
+  assign port.req_entry = client.req_entry; \
+  assign port.req_pin = client.req_pin; \
+  assign port.req_pin_to = client.req_pin_to; \
+  assign client.rsp_valid = port.rsp_valid; \
+  assign client.rsp_pin = port.rsp_pin; \
+  assign client.rsp_hit = port.rsp_hit; \
+  assign client.rsp_reserved = port.rsp_reserved; \
+  assign client.rsp_all_pinned = port.rsp_all_pinned; \
+  assign client.rsp_evicting = port.rsp_evicting; \
+  assign client.rsp_way = port.rsp_way; \
+  assign client.rsp_entry = port.rsp_entry; \
+  assign client.rsp_victim_valid = port.rsp_victim_valid; \
+  assign client.rsp_victim_addr = port.rsp_victim_addr; \
+  assign client.rsp_victim_entry = port.rsp_victim_entry;
+
+  `TB_FILTER_SHIM(filter_xs, filter_xs_port, hold_xs_q)
+  `TB_FILTER_SHIM(filter_it, filter_it_port, hold_it_q)
+  `undef TB_FILTER_SHIM
+
+  sfx_sharer_filter u_filter (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg.user),
+      .xs        (filter_xs_port.server),
+      .it        (filter_it_port.server),
+      .ready     (filter_ready),
+      .way_empty (way_empty),
+      .way_retain(way_retain),
+      .err       (err_filter)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && err_filter.valid) fail($sformatf("filter reported error %s", err_filter.code.name()));
+    if (rst_n && filter_xs.req_valid && filter_xs.req_ready) filter_accepts++;
+    if (rst_n && filter_it.req_valid && filter_it.req_ready) begin
+      filter_accepts++;
+      it_filter_accepts++;
+    end
+  end
+`else
   always_comb begin
     xs_grant = filter_ready && !hold_xs_q && filter_xs.req_valid &&
                (filter_rr == 1'b0 || !filter_it.req_valid || hold_it_q);
@@ -398,6 +472,7 @@ module tb_inbound;
   assign filter_it.rsp_victim_valid = pipe_it[2].victim_valid;
   assign filter_it.rsp_victim_addr = pipe_it[2].victim_addr;
   assign filter_it.rsp_victim_entry = pipe_it[2].victim_entry;
+`endif
 
   // filter entry of a line as the model holds it, ignoring reservations
   function automatic filter_entry_t filter_lookup_line(line_addr_t a, output bit found);
@@ -494,11 +569,13 @@ module tb_inbound;
   // is presented from the cycle after it is pushed and removed when taken.
 
   // ready of the DUT outputs, with optional random backpressure
+  bit local_snoop_stall = 0;  // the fabric takes a bridge snoop one cycle in eight
   always @(posedge clk) begin
     it_ls_rsp.ready <= ($urandom_range(99) >= backpressure);
     it_ls_dat.ready <= ($urandom_range(99) >= backpressure);
     it_fp_req.ready <= ($urandom_range(99) >= backpressure);
-    it_fp_snp.ready <= ($urandom_range(99) >= backpressure);
+    it_fp_snp.ready <= local_snoop_stall ? (cycle % 8 == 7) :
+        ($urandom_range(99) >= backpressure);
     it_fp_rsp.ready <= ($urandom_range(99) >= backpressure);
     it_fp_dat.ready <= ($urandom_range(99) >= backpressure);
     xs_fp_req.ready <= ($urandom_range(99) >= backpressure);
@@ -797,6 +874,8 @@ module tb_inbound;
   // ---------------------------------------------------------------------------
   search_state_e ot_answer[line_addr_t];  // scripted answers, SRCH_NONE otherwise
   int ot_busy_count[line_addr_t];  // SRCH_BUSY this many times, then ot_answer
+  int ot_none_count[line_addr_t];  // SRCH_NONE this many times first (writeback still queued)
+  int ot_line_searches[line_addr_t];
   int ot_searches = 0;
 
   always @(posedge clk) begin
@@ -811,8 +890,11 @@ module tb_inbound;
       if (ot_search.req_valid) begin
         automatic line_addr_t a = ot_search.req_addr;
         ot_searches++;
+        ot_line_searches[a] = ot_line_searches.exists(a) ? ot_line_searches[a] + 1 : 1;
         if (!ot_search.req_take) fail("remote snoop search without take");
-        if (ot_busy_count.exists(a) && ot_busy_count[a] > 0) begin
+        if (ot_none_count.exists(a) && ot_none_count[a] > 0) begin
+          ot_none_count[a]--;
+        end else if (ot_busy_count.exists(a) && ot_busy_count[a] > 0) begin
           ot_busy_count[a]--;
           ot_search.rsp_hit <= 1'b1;
           ot_search.rsp_state <= SRCH_BUSY;
@@ -838,6 +920,7 @@ module tb_inbound;
 
   typedef enum int {
     HS_QUEUED,
+    HS_LOCKED,  // line locked for a proxy read, snoop held by a test
     HS_SNOOP_WAIT,
     HS_DATA_SENT,
     HS_GO_SENT,
@@ -872,6 +955,8 @@ module tb_inbound;
   int home_compacks = 0;
   int home_snoop_data = 0;
   bit home_hold_go = 0;
+  bit home_snoop_hold = 0;
+  line_addr_t home_snoop_hold_line;
   int proxy_reads = 0;
   htxn_t local_results[$];
 
@@ -929,12 +1014,28 @@ module tb_inbound;
   endtask
 
   // the bridge's answer to a snoop of the home agent
+  // A foreign snoop writes the filter before it answers, so no foreign snoop
+  // pin of the line may still be held when the answer arrives.
+  task automatic check_foreign_written(int i);
+    line_addr_t a = htxn[i].addr;
+    if (htxn[i].kind != H_LOCAL_READ) return;
+`ifdef SFX_TB_RTL_FILTER
+    // pins live inside the RTL filter, the test checks the order by its outcome
+    return;
+`endif
+    for (int x = PIN_XSNP_BASE; x < PIN_XSNP_BASE + XSNP_ENTRIES; x++)
+    if (pin_valid[x] && pin_set[x] == int'(a[FILTER_SET_W-1:0]) &&
+        pin_tag[x] == a[LINE_W-1:FILTER_SET_W])
+      fail($sformatf("foreign snoop of line %h answered before its filter write", a));
+  endtask
+
   task automatic home_snoop_answer(fab_rsp_t r);
     int i = htxn_by_tag(r.tag);
     if (i < 0 || htxn[i].step != HS_SNOOP_WAIT || htxn[i].answered) begin
       fail($sformatf("snoop answer with home tag %0d matches no snoop", r.tag));
       return;
     end
+    check_foreign_written(i);
     if (r.dst != HOME_NODE) fail("snoop answer to a wrong node");
     htxn[i].answered = 1;
     htxn[i].snoop_shared = r.op == FRSP_SNP_S;
@@ -949,6 +1050,7 @@ module tb_inbound;
         return;
       end
       if (d.beat != 1'(htxn[i].snoop_beats)) fail("snoop data beats out of order");
+      if (!d.beat) check_foreign_written(i);
       if (d.data != make_beat(beat_value(d.data), d.addr, d.beat)) fail("snoop data corrupted");
       htxn[i].snoop_beats++;
       htxn[i].snoop_value = beat_value(d.data);
@@ -992,7 +1094,12 @@ module tb_inbound;
         HS_QUEUED: begin
           bit older = 0;
           for (int j = 0; j < i; j++) if (htxn[j].addr == a && htxn[j].step != HS_DONE) older = 1;
-          if (!older && !(line_busy.exists(a) && line_busy[a])) begin
+          if (htxn[i].kind == H_PROXY_READ && home_snoop_hold && a == home_snoop_hold_line &&
+              !older && !(line_busy.exists(a) && line_busy[a])) begin
+            // the line is locked, the snoop of the bridge waits for the knob
+            line_busy[a] = 1;
+            htxn[i].step = HS_LOCKED;
+          end else if (!older && !(line_busy.exists(a) && line_busy[a])) begin
             line_busy[a] = 1;
             if (htxn[i].kind == H_WRITEBACK) begin
               if (!home_hold_go) begin
@@ -1023,6 +1130,21 @@ module tb_inbound;
               q_fp_xs_snp.push_back(s);
               htxn[i].step = HS_SNOOP_WAIT;
             end
+          end
+        end
+        HS_LOCKED: begin
+          if (!home_snoop_hold) begin
+            fab_snp_t s = '0;
+            if (htxn[i].own) local_state[a] = ST_I;
+            s.op = htxn[i].own ? FSNP_INV : FSNP_SHARED;
+            s.addr = a;
+            s.self_snoop = 1'b1;
+            s.req_node = NODE_BRIDGE;
+            s.req_txn = htxn[i].txn;
+            s.home_node = HOME_NODE;
+            s.home_tag = htxn[i].home_tag;
+            q_fp_xs_snp.push_back(s);
+            htxn[i].step = HS_SNOOP_WAIT;
           end
         end
         HS_SNOOP_WAIT: begin
@@ -1139,6 +1261,11 @@ module tb_inbound;
   int bypass_ack_same = 0;
   int bypass_ack_before = 0;
   int victims = 0;
+  int bypass_move_same = 0;
+  int victims_of_unpinned = 0;  // victim matches a snoop context before its lookup
+  int bypass_move_before = 0;
+  longint rsnp_born[64];
+  int rsnp_worst_wait = 0;
   int group_enabled_cycles = 0;
 
   always @(posedge clk) begin
@@ -1163,6 +1290,17 @@ module tb_inbound;
         if (|(u_in_tracker.u_alloc.s1_tail_req & u_in_tracker.u_alloc.retire_req_vec)) bypass_req_before++;
         if (|(u_in_tracker.u_alloc.s1_tail_ack & u_in_tracker.u_alloc.retire_ack_vec)) bypass_ack_before++;
       end
+      if (u_in_tracker.u_alloc.s2_valid_q &&
+          |(u_in_tracker.u_alloc.s2_tail_req_q & u_in_tracker.u_alloc.move_req_vec))
+        bypass_move_same++;
+      if (u_in_tracker.u_alloc.s1_valid_q &&
+          |(u_in_tracker.u_alloc.s1_tail_req & u_in_tracker.u_alloc.move_req_vec))
+        bypass_move_before++;
+      // remote snoop latency, link acceptance to reply, by the snoop's tag
+      if (ls_it_snp.valid && ls_it_snp.ready) rsnp_born[ls_it_snp.data.src_tag.index] = cycle;
+      if (it_ls_rsp.valid && it_ls_rsp.ready && it_ls_rsp.data.src_tag.space == TAG_SNP &&
+          cycle - rsnp_born[it_ls_rsp.data.dst_tag.index] > rsnp_worst_wait)
+        rsnp_worst_wait = int'(cycle - rsnp_born[it_ls_rsp.data.dst_tag.index]);
       group_enabled_cycles += $countones(group_req);
       // a victim never matches a line held by an inbound, CompAck or snoop context
       if (filter_xs.rsp_valid && filter_xs.rsp_victim_valid) begin
@@ -1171,9 +1309,74 @@ module tb_inbound;
         if (u_in_tracker.entry_q[i].state != 0 && u_in_tracker.entry_q[i].addr == filter_xs.rsp_victim_addr &&
             u_in_tracker.entry_q[i].pinned)
           fail("eviction victim is pinned by an inbound entry");
+        for (int k = 0; k < ACK_ENTRIES; k++)
+        if (u_in_tracker.u_ack_table.entry_q[k].state != 0 &&
+            u_in_tracker.u_ack_table.entry_q[k].addr == filter_xs.rsp_victim_addr &&
+            u_in_tracker.u_ack_table.entry_q[k].pinned)
+          fail("eviction victim is pinned by a CompAck table entry");
+        for (int c = 0; c < IN_ENTRIES + XSNP_ENTRIES; c++)
+        if (u_export_snoop.ctx_busy[c] && !u_export_snoop.ctx_pinned[c] &&
+            u_export_snoop.ctx_addr[c] == filter_xs.rsp_victim_addr)
+          victims_of_unpinned++;
       end
     end
   end
+
+  // Every DUT output holds valid and data while ready is low. A reply to a
+  // socket whose link went down may be withdrawn, so the check pauses while a
+  // link is unusable or the bridge is isolated.
+  int stall_checks = 0;
+
+`define TB_STABLE(ifc, T) \
+  always @(posedge clk) begin : g_stable_``ifc \
+    logic was_stalled; \
+    T held; \
+    if (!rst_n || !link_usable[0] || cfg.isolated) was_stalled = 1'b0; \
+    else begin \
+      if (was_stalled) begin \
+        stall_checks++; \
+        if (!ifc.valid || ifc.data !== held) \
+          fail($sformatf("output %s changed while stalled", `"ifc`")); \
+      end \
+      was_stalled = ifc.valid && !ifc.ready; \
+      held = ifc.data; \
+    end \
+  end
+
+  `TB_STABLE(it_ls_rsp, link_msg_t)
+  `TB_STABLE(it_ls_dat, link_dat_t)
+  `TB_STABLE(it_fp_req, fab_req_t)
+  `TB_STABLE(it_fp_snp, fab_snp_t)
+  `TB_STABLE(it_fp_rsp, fab_rsp_t)
+  `TB_STABLE(it_fp_dat, fab_dat_t)
+  `TB_STABLE(xs_fp_req, fab_req_t)
+  `TB_STABLE(xs_fp_rsp, fab_rsp_t)
+  `TB_STABLE(xs_fp_dat, fab_dat_t)
+  `TB_STABLE(xs_ls_snp, link_msg_t)
+  `undef TB_STABLE
+
+  // filter requests hold while the filter does not take them
+`define TB_FILTER_STABLE(ifc) \
+  always @(posedge clk) begin : g_filter_stable_``ifc \
+    logic was_stalled; \
+    logic [$bits(filter_entry_t)+2*PIN_W+FILTER_WAY_W+LINE_W+1:0] held; \
+    logic [$bits(filter_entry_t)+2*PIN_W+FILTER_WAY_W+LINE_W+1:0] now; \
+    now = {ifc.req_op, ifc.req_addr, ifc.req_way, ifc.req_entry, ifc.req_pin, ifc.req_pin_to}; \
+    if (!rst_n) was_stalled = 1'b0; \
+    else begin \
+      if (was_stalled) begin \
+        stall_checks++; \
+        if (!ifc.req_valid || now !== held) \
+          fail($sformatf("filter request on %s changed while stalled", `"ifc`")); \
+      end \
+      was_stalled = ifc.req_valid && !ifc.req_ready; \
+      held = now; \
+    end \
+  end
+
+  `TB_FILTER_STABLE(filter_it)
+  `TB_FILTER_STABLE(filter_xs)
+  `undef TB_FILTER_STABLE
 
   // handshake trace for debugging, +trace
   bit trace = 0;
@@ -1199,6 +1402,7 @@ module tb_inbound;
       if (ls_xs_dat.valid) $display("[%0d] link dat to xs tag %h beat %0d meta %0d", cycle, ls_xs_dat.data.tag, ls_xs_dat.data.beat, ls_xs_dat.data.meta);
       if (xs_it_done.valid && xs_it_done.ready) $display("[%0d] self-snoop done %p", cycle, xs_it_done.data);
       if (it_xs_data.valid && it_xs_data.ready) $display("[%0d] self-snoop data %p", cycle, it_xs_data.data);
+      if (filter_it.req_valid && !filter_it.req_ready) $display("[%0d] it filter waits %s pin %0d to %0d way %0d entry %p", cycle, filter_it.req_op.name(), filter_it.req_pin, filter_it.req_pin_to, filter_it.req_way, filter_it.req_entry);
       if (filter_it.req_valid && filter_it.req_ready) $display("[%0d] it filter %s pin %0d way %0d entry %p", cycle, filter_it.req_op.name(), filter_it.req_pin, filter_it.req_way, filter_it.req_entry);
       if (filter_xs.req_valid && filter_xs.req_ready) $display("[%0d] xs filter %s pin %0d way %0d entry %p", cycle, filter_xs.req_op.name(), filter_xs.req_pin, filter_xs.req_way, filter_xs.req_entry);
       if (filter_it.rsp_valid) $display("[%0d] it filter rsp %p", cycle, pipe_it[2]);
@@ -1259,7 +1463,11 @@ module tb_inbound;
       fail($sformatf("REQ credits %0d of %0d returned", req_credits, link_req_credits(SOCKETS)));
     if (snp_credits != link_snp_credits(SOCKETS))
       fail($sformatf("SNP credits %0d of %0d returned", snp_credits, link_snp_credits(SOCKETS)));
+`ifdef SFX_TB_RTL_FILTER
+    // the pins of the RTL filter are checked by its own bound checker
+`else
     foreach (pin_valid[s]) if (pin_valid[s]) fail($sformatf("filter pin %0d still held", s));
+`endif
     foreach (rstate[a]) begin
       bit found;
       filter_entry_t e = filter_lookup_line(a, found);
@@ -1275,6 +1483,9 @@ module tb_inbound;
   task automatic preload_remote(line_addr_t a, moesi_e st, int way, bit nru = 1);
     filter_entry_t e = '0;
     int set = int'(a[FILTER_SET_W-1:0]);
+`ifdef SFX_TB_RTL_FILTER
+    $fatal(1, "preload needs the behavioral filter, test %s is not for the RTL filter", test_name);
+`endif
     rstate[a] = st;
     if (st == ST_M) begin
       rvalue[a] = {$urandom(), $urandom()};
@@ -1703,6 +1914,216 @@ module tb_inbound;
       fail("random mix did not reach every kind of operation");
   endtask
 
+  task automatic t_compack_before_move();
+    // The move into the CompAck table waits on the filter port while the
+    // requester's CompAck comes back at once, so the CompAck entry must exist
+    // from the first data flit. Then the table is filled and one more read is
+    // granted.
+    int e;
+    int f[40];
+    line_addr_t a = line_at(24, 1);
+    r_ack_delay = 0;
+    filter_hold_it = 1;
+    r_read(a, 0, e);
+    for (int c = 0; c < 2000 && rctx[e].kind != R_FREE; c++) @(posedge clk);
+    cycles(30);
+    if (home_compacks != 0) fail("home CompAck sent before the move into the CompAck table");
+    filter_hold_it = 0;
+    wait_idle();
+    if (home_compacks != 1) fail("CompAck that came before the move was lost");
+    r_hold_acks = 1;
+    for (int k = 0; k < 40; k++) r_read(line_at(25 + k, 1), 0, f[k]);
+    cycles(600);
+    if (it_link_flits != 2 + 2 * ACK_ENTRIES)
+      fail($sformatf("%0d data flits sent with the CompAck table full, expected %0d",
+                     it_link_flits - 2, 2 * ACK_ENTRIES));
+    r_hold_acks = 0;
+    wait_idle();
+    if (home_compacks != 41) fail("not every grant was acknowledged to the home agent");
+  endtask
+
+  task automatic t_snoop_misses_queued_wb();
+    // The first search misses the writeback that is still queued; the second
+    // one, after the combined response, finds its data and takes it, so the
+    // outbound tracker answers and the entry sends no reply of its own.
+    line_addr_t a = REMOTE_HOMED + 11;
+    line_addr_t b = REMOTE_HOMED + 12;
+    link_msg_t s = '0;
+    ot_none_count[a] = 1;
+    ot_answer[a] = SRCH_DATA;
+    ot_none_count[b] = 1;
+    ot_busy_count[b] = 3;
+    ot_answer[b] = SRCH_DATA;
+    s.socket = REMOTE;
+    s.vc = VC_SNP;
+    s.op = OP_W'(LSNP_INV);
+    s.addr = a;
+    s.src_tag = '{space: TAG_SNP, index: 6'd7};
+    q_it_snp.push_back(s);
+    s.addr = b;
+    s.src_tag = '{space: TAG_SNP, index: 6'd8};
+    q_it_snp.push_back(s);
+    wait_idle();
+    if (remote_snoop_replies != 0 || remote_snoop_reply_data.size() != 0)
+      fail("remote snoop answered itself although the writeback data was taken");
+    if (ot_line_searches[a] != 2) fail($sformatf("line searched %0d times, expected 2", ot_line_searches[a]));
+    if (ot_line_searches[b] != 5) fail($sformatf("busy line searched %0d times, expected 5", ot_line_searches[b]));
+    if (local_snoops != 2) fail("remote snoops not broadcast to the local agents");
+  endtask
+
+  task automatic t_xsnp_write_before_answer();
+    // A foreign SnpInv takes the remote owner's data. Its filter write is held
+    // off, so the answer must wait for it. Then the remote socket reads the
+    // line again and the filter must record it.
+    int e;
+    line_addr_t a = line_at(26, 1);
+    preload_remote(a, ST_M, 2);
+    home_local_request(a, 1);
+    wait_for(snoop_data_replies, 1);
+    filter_hold_xs = 1;
+    cycles(60);
+    if (local_results.size() != 0) fail("foreign snoop answered before its filter write");
+    filter_hold_xs = 0;
+    for (int c = 0; c < 2000 && local_results.size() == 0; c++) @(posedge clk);
+    r_read(a, 0, e);
+    wait_idle();
+    if (local_results.size() != 1 || !local_results[0].snoop_data)
+      fail("foreign snoop did not forward the owner's data");
+    expect_filter(a, 1, 1);
+  endtask
+
+  task automatic t_victim_before_lookup();
+    // B's self-snoop looks up first and takes the way of A, while the
+    // self-snoop of the read of A is waiting for its own lookup. Both reads
+    // must complete and the victim assertion must not fire.
+    int e;
+    int f;
+    line_addr_t a = line_at(28, 3);
+    line_addr_t b = line_at(28, 4);
+    fill_set(28, a, ST_S);
+    filter_hold_xs = 1;
+    r_read(b, 0, e);
+    r_read(a, 0, f);
+    for (int c = 0; c < 2000 && local_results.size() == 0 &&
+         !(u_export_snoop.ctx_busy[0] && u_export_snoop.ctx_busy[1]); c++)
+      @(posedge clk);
+    cycles(2);
+    filter_hold_xs = 0;
+    wait_idle();
+    if (victims_of_unpinned == 0) fail("victim never matched a snoop context before its lookup");
+    // the back-invalidation of A leaves no remote sharer, so A may be granted E
+    if (rctx[e].grant != GRANT_S && rctx[e].grant != GRANT_E) fail("read of B not granted");
+    if (rctx[f].grant != GRANT_S && rctx[f].grant != GRANT_E) fail("read of A not granted");
+    expect_filter(a, 1, rctx[f].grant == GRANT_E);
+    expect_filter(b, 1, rctx[e].grant == GRANT_E);
+  endtask
+
+  task automatic t_snoop_after_victim_write();
+    // R's read of V is at the home agent, which holds its snoop of the bridge.
+    // B's read takes the way of V, the back-invalidation takes R's dirty data
+    // and waits for WbGo behind the read, and B's CompAck write replaces the
+    // tag of V. The self-snoop of V then misses in the filter and must still
+    // answer with the eviction's data.
+    int e;
+    int f;
+    line_addr_t v = line_at(29, 3);
+    line_addr_t b = line_at(29, 4);
+    fill_set(29, v, ST_M);
+    home_snoop_hold = 1;
+    home_snoop_hold_line = v;
+    r_read(v, 0, f);
+    for (int c = 0; c < 2000 && htxn.size() == 0; c++) @(posedge clk);
+    r_read(b, 0, e);
+    wait_for(home_compacks, 1);
+    cycles(20);
+    home_snoop_hold = 0;
+    wait_idle();
+    if (rctx[f].grant == GRANT_ERR) fail("read of V completed with an error");
+    if (home_snoop_data != 1) fail("self-snoop of V did not forward the eviction's data");
+    if (mem_of(v) != ref_of(v)) fail("dirty data of V lost");
+  endtask
+
+  task automatic t_wb_stale_release_race();
+    // A stale writeback reads the entry, a foreign SnpInv that checked the
+    // line earlier writes it invalid, and then the writeback releases its pin
+    // by writing back what it read. The filter must not record R again.
+    int w;
+    line_addr_t a = line_at(30, 9);
+    int accepts;
+    preload_remote(a, ST_S, 1);
+    rstate[a] = ST_O;
+    filter_hold_it = 1;
+    r_writeback(a, w);
+    cycles(20);
+    r_hold_snoops = 1;
+    home_local_request(a, 1);
+    wait_for(snoops_seen, 1);
+    accepts = it_filter_accepts;
+    filter_hold_it = 0;
+    wait_for(it_filter_accepts, accepts + 1);
+    filter_hold_it = 1;
+    r_hold_snoops = 0;
+    for (int c = 0; c < 2000 && local_results.size() == 0; c++) @(posedge clk);
+    filter_hold_it = 0;
+    wait_idle();
+    expect_filter(a, 0, 0);
+  endtask
+
+  task automatic t_bypass_move();
+    // Three reads of one line on consecutive cycles, the owner moving into the
+    // CompAck table in the cycle the third one allocates or the cycle before.
+    line_addr_t a = line_at(27, 1);
+    int move_same = 0;
+    int move_before = 0;
+    r_ack_delay = 0;
+    for (int offset = 0; offset < 40; offset++) begin
+      int e[3];
+      r_read(a, 0, e[0]);
+      for (int c = 0; c < 2000 && rctx[e[0]].kind != R_FREE; c++) @(posedge clk);
+      wait_idle();
+      filter_hold_it = 1;
+      r_read(a, 0, e[0]);
+      for (int c = 0; c < 2000 && u_in_tracker.entry_q[0].state != sfx_in_pkg::RQ_RD_MOVE &&
+           u_in_tracker.entry_q[1].state != sfx_in_pkg::RQ_RD_MOVE; c++)
+        @(posedge clk);
+      r_read(a, 0, e[1]);
+      r_read(a, 0, e[2]);
+      cycles(offset % 8);
+      filter_hold_it = 0;
+      wait_idle();
+    end
+    move_same = bypass_move_same;
+    move_before = bypass_move_before;
+    $display("bypass events: move in the allocation cycle %0d, in the CAM cycle %0d", move_same,
+             move_before);
+    if (move_same == 0 || move_before == 0) fail("move not reached in both bypass cycles");
+  endtask
+
+  task automatic t_rsnp_rotate();
+    // Every remote snoop entry busy and the fabric snoop port mostly stalled;
+    // no snoop may wait far longer than a full round of the pool.
+    int sent = 0;
+    local_snoop_stall = 1;
+    for (int n = 0; n < 1500; n++) begin
+      if (snp_credits > 0 && q_it_snp.size() == 0) begin
+        link_msg_t s = '0;
+        s.socket = REMOTE;
+        s.vc = VC_SNP;
+        s.op = OP_W'(LSNP_SHARED);
+        s.addr = REMOTE_HOMED + 64 + sent;
+        s.src_tag = '{space: TAG_SNP, index: ENTRY_W'(sent % 32)};
+        q_it_snp.push_back(s);
+        sent++;
+      end
+      @(posedge clk);
+    end
+    local_snoop_stall = 0;
+    wait_idle();
+    $display("rotation: %0d snoops, longest snoop took %0d cycles", sent,
+             rsnp_worst_wait);
+    if (rsnp_worst_wait > 600) fail("a remote snoop entry waited too long for its turn");
+  endtask
+
   function automatic bit r_line_busy(line_addr_t a);
     for (int e = 0; e < 64; e++) if (rctx[e].kind != R_FREE && rctx[e].addr == a) return 1;
     return 0;
@@ -1719,14 +2140,21 @@ module tb_inbound;
     void'($urandom(seed));
     for (int e = 0; e < 64; e++) rctx[e].kind = R_FREE;
     for (int s = 0; s < PIN_SLOTS; s++) pin_valid[s] = 1'b0;
+`ifndef SFX_TB_RTL_FILTER
     filter_ready = 1'b0;
+`endif
     rst_n = 1'b0;
     cycles(5);
     rst_n <= 1'b1;
     cycles(2);
     if (test_name == "snoop_before_ready") t_snoop_before_ready();
+`ifdef SFX_TB_RTL_FILTER
+    for (int c = 0; c < 3 * FILTER_SETS && !filter_ready; c++) @(posedge clk);
+    if (!filter_ready) $fatal(1, "watchdog: filter sweep did not end");
+`else
     cycles(FILTER_SWEEP);
     filter_ready <= 1'b1;
+`endif
     cycles(5);
     case (test_name)
       "read_miss": t_read_miss();
@@ -1753,14 +2181,22 @@ module tb_inbound;
       "isolated": t_isolated();
       "link_down": t_link_down();
       "stress_pool", "stress_pool_bp": t_stress_pool();
+      "compack_before_move": t_compack_before_move();
+      "snoop_misses_queued_wb": t_snoop_misses_queued_wb();
+      "xsnp_write_before_answer": t_xsnp_write_before_answer();
+      "bypass_move": t_bypass_move();
+      "victim_before_lookup": t_victim_before_lookup();
+      "wb_stale_release_race": t_wb_stale_release_race();
+      "snoop_after_victim_write": t_snoop_after_victim_write();
+      "rsnp_rotate_bp": t_rsnp_rotate();
       default: begin
         if (test_name.len() >= 6 && test_name.substr(0, 5) == "random") t_random(400);
         else $fatal(1, "unknown test %s", test_name);
       end
     endcase
     check_final();
-    $display("cycles %0d, tracker group clock enables %0d of %0d group-cycles", cycle,
-             group_enabled_cycles, cycle * GROUPS);
+    $display("cycles %0d, tracker group clock enables %0d of %0d group-cycles, %0d stalled outputs held",
+             cycle, group_enabled_cycles, cycle * GROUPS, stall_checks);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;

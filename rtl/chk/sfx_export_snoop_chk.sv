@@ -2,7 +2,8 @@
 module sfx_export_snoop_chk
   import sfx_pkg::*;
 #(
-    parameter int CONTEXTS = IN_ENTRIES + XSNP_ENTRIES
+    parameter int CONTEXTS = IN_ENTRIES + XSNP_ENTRIES,
+    parameter int LINKS    = 1
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -22,7 +23,22 @@ module sfx_export_snoop_chk
     input logic                      link_snp_valid,
     input logic                      fab_rsp_valid,
     input logic                      fab_req_valid,
-    input logic                      release_valid
+    input logic                      release_valid,
+
+    // OUTPUT STREAMS
+    input logic             [LINKS-1:0] link_usable,
+    input logic                         link_snp_ready,
+    input link_msg_t                    link_snp_data,
+    input logic                         fab_req_ready,
+    input fab_req_t                     fab_req_data,
+    input logic                         fab_rsp_ready,
+    input fab_rsp_t                     fab_rsp_data,
+    input logic                         fab_dat_valid,
+    input logic                         fab_dat_ready,
+    input fab_dat_t                     fab_dat_data,
+    input logic                         done_valid,
+    input logic                         done_ready,
+    input self_snoop_done_t             done_data
 );
 
   logic victim_pinned;
@@ -69,6 +85,40 @@ module sfx_export_snoop_chk
       {link_snp_valid, fab_rsp_valid, fab_req_valid, release_valid, fab_snp_ready}
   ))
   else $error("sfx_export_snoop_chk: unknown valid");
+
+  // A snoop to a holder behind a link that went down is withdrawn, so the
+  // hold checks pause while a link is unusable or the bridge is isolated.
+  logic link_exception;
+
+  assign link_exception = isolated || !(&link_usable);
+
+  localparam int HOLD_W = $bits(fab_dat_t);  // widest stream, the others are extended
+
+  property p_hold(logic valid, logic ready, logic [HOLD_W-1:0] data);
+    @(posedge clk) disable iff (!rst_n || link_exception) valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  a_link_snp_hold :
+  assert property (p_hold(link_snp_valid, link_snp_ready, HOLD_W'(link_snp_data)))
+  else $error("sfx_export_snoop_chk: link snoop changed while stalled");
+
+  a_fab_req_hold :
+  assert property (p_hold(fab_req_valid, fab_req_ready, HOLD_W'(fab_req_data)))
+  else $error("sfx_export_snoop_chk: fabric request changed while stalled");
+
+  a_fab_rsp_hold :
+  assert property (p_hold(fab_rsp_valid, fab_rsp_ready, HOLD_W'(fab_rsp_data)))
+  else $error("sfx_export_snoop_chk: fabric response changed while stalled");
+
+  a_fab_dat_hold :
+  assert property (p_hold(fab_dat_valid, fab_dat_ready, HOLD_W'(fab_dat_data)))
+  else $error("sfx_export_snoop_chk: fabric data changed while stalled");
+
+  a_done_hold :
+  assert property (p_hold(done_valid, done_ready, HOLD_W'(done_data)))
+  else $error("sfx_export_snoop_chk: self-snoop report changed while stalled");
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !(link_snp_valid || fab_rsp_valid || fab_req_valid))

@@ -1,7 +1,9 @@
 // Checker for sfx_in_tracker: wake lists, allocation and credits.
 module sfx_in_tracker_chk
   import sfx_pkg::*;
-(
+#(
+    parameter int LINKS = 1
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         filter_ready,
@@ -28,7 +30,23 @@ module sfx_in_tracker_chk
     input logic                         fab_rsp_valid,
     input logic                         fab_dat_valid,
     input logic                         report_push,
-    input logic                         report_full
+    input logic                         report_full,
+
+    // OUTPUT STREAMS
+    input logic      [LINKS-1:0] link_usable,
+    input logic                  isolated,
+    input logic                  link_rsp_ready,
+    input link_msg_t             link_rsp_data,
+    input logic                  link_dat_ready,
+    input link_dat_t             link_dat_data,
+    input logic                  fab_req_ready,
+    input fab_req_t              fab_req_data,
+    input logic                  fab_snp_ready,
+    input fab_snp_t              fab_snp_data,
+    input logic                  fab_rsp_ready,
+    input fab_rsp_t              fab_rsp_data,
+    input logic                  fab_dat_ready,
+    input fab_dat_t              fab_dat_data
 );
 
   // ---------------------------------------------------------------------------
@@ -110,6 +128,44 @@ module sfx_in_tracker_chk
       {link_rsp_valid, link_dat_valid, fab_req_valid, fab_snp_valid, fab_rsp_valid, fab_dat_valid}
   ))
   else $error("sfx_in_tracker_chk: unknown valid");
+
+  // A reply to a socket whose link went down is withdrawn, so the hold
+  // checks pause while a link is unusable or the bridge is isolated.
+  logic link_exception;
+
+  assign link_exception = isolated || !(&link_usable);
+
+  localparam int HOLD_W = $bits(fab_dat_t);  // widest stream, the others are extended
+
+  property p_hold(logic valid, logic ready, logic [HOLD_W-1:0] data);
+    @(posedge clk) disable iff (!rst_n || link_exception) valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
+
+  a_link_rsp_hold :
+  assert property (p_hold(link_rsp_valid, link_rsp_ready, HOLD_W'(link_rsp_data)))
+  else $error("sfx_in_tracker_chk: link response changed while stalled");
+
+  a_link_dat_hold :
+  assert property (p_hold(link_dat_valid, link_dat_ready, HOLD_W'(link_dat_data)))
+  else $error("sfx_in_tracker_chk: link data changed while stalled");
+
+  a_fab_req_hold :
+  assert property (p_hold(fab_req_valid, fab_req_ready, HOLD_W'(fab_req_data)))
+  else $error("sfx_in_tracker_chk: fabric request changed while stalled");
+
+  a_fab_snp_hold :
+  assert property (p_hold(fab_snp_valid, fab_snp_ready, HOLD_W'(fab_snp_data)))
+  else $error("sfx_in_tracker_chk: fabric snoop changed while stalled");
+
+  a_fab_rsp_hold :
+  assert property (p_hold(fab_rsp_valid, fab_rsp_ready, HOLD_W'(fab_rsp_data)))
+  else $error("sfx_in_tracker_chk: fabric response changed while stalled");
+
+  a_fab_dat_hold :
+  assert property (p_hold(fab_dat_valid, fab_dat_ready, HOLD_W'(fab_dat_data)))
+  else $error("sfx_in_tracker_chk: fabric data changed while stalled");
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !(req_credit_return || snp_credit_return))

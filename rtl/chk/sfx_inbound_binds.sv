@@ -1,5 +1,7 @@
 // Binds the inbound tracker and export snoop engine checkers.
-bind sfx_in_tracker sfx_in_tracker_chk u_in_tracker_chk (
+bind sfx_in_tracker sfx_in_tracker_chk #(
+    .LINKS(LINKS)
+) u_in_tracker_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .filter_ready     (filter_ready),
@@ -26,10 +28,26 @@ bind sfx_in_tracker sfx_in_tracker_chk u_in_tracker_chk (
     .fab_rsp_valid    (fab_rsp_out.valid),
     .fab_dat_valid    (fab_dat_out.valid),
     .report_push      (snoop_report_push),
-    .report_full      (report_full)
+    .report_full      (report_full),
+    .link_usable      (link_usable),
+    .isolated         (cfg.isolated),
+    .link_rsp_ready   (link_rsp.ready),
+    .link_rsp_data    (link_rsp.data),
+    .link_dat_ready   (link_dat.ready),
+    .link_dat_data    (link_dat.data),
+    .fab_req_ready    (fab_req_out.ready),
+    .fab_req_data     (fab_req_out.data),
+    .fab_snp_ready    (fab_snp_out.ready),
+    .fab_snp_data     (fab_snp_out.data),
+    .fab_rsp_ready    (fab_rsp_out.ready),
+    .fab_rsp_data     (fab_rsp_out.data),
+    .fab_dat_ready    (fab_dat_out.ready),
+    .fab_dat_data     (fab_dat_out.data)
 );
 
-bind sfx_export_snoop sfx_export_snoop_chk u_export_snoop_chk (
+bind sfx_export_snoop sfx_export_snoop_chk #(
+    .LINKS(LINKS)
+) u_export_snoop_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .evict_create    (evict_create),
@@ -48,7 +66,20 @@ bind sfx_export_snoop sfx_export_snoop_chk u_export_snoop_chk (
     .link_snp_valid  (link_snp.valid),
     .fab_rsp_valid   (fab_rsp_out.valid),
     .fab_req_valid   (fab_req_out.valid),
-    .release_valid   (search.release_valid)
+    .release_valid   (search.release_valid),
+    .link_usable     (link_usable),
+    .link_snp_ready  (link_snp.ready),
+    .link_snp_data   (link_snp.data),
+    .fab_req_ready   (fab_req_out.ready),
+    .fab_req_data    (fab_req_out.data),
+    .fab_rsp_ready   (fab_rsp_out.ready),
+    .fab_rsp_data    (fab_rsp_out.data),
+    .fab_dat_valid   (fab_dat_out.valid),
+    .fab_dat_ready   (fab_dat_out.ready),
+    .fab_dat_data    (fab_dat_out.data),
+    .done_valid      (self_snoop_done.valid),
+    .done_ready      (self_snoop_done.ready),
+    .done_data       (self_snoop_done.data)
 );
 
 bind sfx_in_fifo sfx_in_fifo_chk u_fifo_chk (
