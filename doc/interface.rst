@@ -708,11 +708,12 @@ Remote read
    data lands in inbound buffer ``i``. The engine answers the home agent with
    FRSP_SNP_I, FRSP_SNP_S, or FDAT_SNP_DATA from buffer ``i``, and the lookup
    pins A's way or reserves a way for A.
-#. The home agent's Data reaches ``i``, which sends two data flits to R with tag
-   ``{TAG_OUT, e}`` and meta = grant. Once both are handed to the link, ``i``
-   moves the transaction to a CompAck table entry ``k`` (its pin moves with it),
-   frees itself and returns its REQ credit. If the CompAck table is full, ``i``
-   waits for a free entry, keeping its REQ credit.
+#. The home agent's Data reaches ``i``. Entry ``i`` takes a free CompAck table
+   entry ``k`` before it sends anything (if the table is full it waits, keeping
+   its REQ credit), then sends two data flits to R with tag ``{TAG_OUT, e}`` and
+   meta = grant. The transaction and its pin move to ``k``, and once both flits
+   are handed to the link ``i`` frees itself and returns its REQ credit. Taking
+   ``k`` first means that R's CompAck always finds its entry.
 #. Entry ``e`` delivers Data (2 beats, ``home_tag`` = ``{TAG_OUT, e}``) to C.
    C's CompAck makes ``e`` send LRSP_COMP_ACK (addr A) and retire, and the head
    of its wake list becomes the owner.
@@ -721,10 +722,12 @@ Remote read
    sends CompAck (``tag`` = the home agent's ``home_tag``) and retires, waking
    the next request for A.
 
-A read that the home agent completes with an error is forwarded to R as
-LRSP_ERR_COMP or as GRANT_ERR data. The inbound entry then frees without a
-CompAck table entry, releases its pin without a filter write and sends no
-CompAck.
+A read that the home agent completes with FRSP_ERR_COMP is forwarded to R as
+LRSP_ERR_COMP. The inbound entry then frees without a CompAck table entry,
+releases its pin and sends no CompAck. A read completed with GRANT_ERR data is
+forwarded as GRANT_ERR data and goes through the CompAck table like any grant.
+At R's CompAck the entry leaves the filter without a new holder (a reserved way
+is written invalid) and sends CompAck to the home agent.
 
 Remote writeback
 ~~~~~~~~~~~~~~~~
@@ -759,7 +762,10 @@ Remote snoop
 An LSNP from H takes a remote snoop entry ``s`` at R (one SNP credit). Entry
 ``s`` searches the outbound tracker for A, broadcasts one fabric snoop to every
 caching agent (``req_node`` = ``home_node`` = 31, ``home_tag`` = ``{TAG_SNP,
-s}``) and collects the combined response. It answers with LRSP_SNP_I or
+s}``) and collects the combined response. Unless it already holds writeback
+data, it then searches the outbound tracker again, and keeps searching while a
+writeback of A there still waits for its data, because a writeback that was
+still queued at the first search can have taken the line's data meanwhile. It answers with LRSP_SNP_I or
 LRSP_SNP_S, or with two data flits (meta DMETA_SNP_I or DMETA_SNP_S) to the
 snoop's src_tag, then frees and returns its SNP credit. The crossing rules with
 writebacks at R are in the section on ordering.
@@ -775,8 +781,10 @@ entry (one SNP credit) and checks the filter (FOP_CHECK):
 * SnpShared with a remote owner: LSNP_SHARED to the owner;
 * SnpInv with any holder: LSNP_INV to every holder.
 
-The entry answers the home agent, with dirty data as FDAT_SNP_DATA, writes the
-new holders into the filter (invalid when none are left) and frees. During the
+The entry writes the new holders into the filter (invalid when none are left)
+and, once the filter has accepted the write, answers the home agent, with dirty
+data as FDAT_SNP_DATA, and frees. Answering first would let the requester's next
+CompAck write reach the filter before the late snoop write clears it. During the
 filter's reset sweep every home-agent snoop is answered FRSP_SNP_I at once.
 
 Eviction
