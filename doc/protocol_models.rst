@@ -4,27 +4,29 @@ Protocol models
 We check the coherence protocol and the tracker allocation pipeline with two
 Murphi models before the tracker RTL settles. Both are checked with rumur by
 ``make model``, which calls ``dv/model/run.sh``. The script writes one copy of
-each model per configuration into ``build/model/`` by changing the constants at
-the top of the committed source, compiles the generated C with
-``cc -O2 -mcx16 -lpthread`` and runs it with two threads under a 4 GiB address
-space limit and a 300 s time-out. A configuration fails when rumur reports an
-invariant, an assertion, an error or a deadlock, or when it does not finish.
+each model per configuration into ``build/model/`` (or ``$MODEL_BUILD``) by
+changing the constants at the top of the committed source, compiles the generated
+C with ``cc -O2 -mcx16 -lpthread`` and runs it with two threads under a 4 GiB
+address space limit and a 300 s time-out. A configuration fails when rumur
+reports an invariant, an assertion, an error, a deadlock or a cover that was not
+hit, or when it does not finish. ``run.sh quad`` runs only the configurations
+whose name contains ``quad``.
 
 Message model
 -------------
 
 ``dv/model/protocol.m`` models the messages between sockets and inside them.
-Socket 0 is the home of every line. The other sockets request through their
-bridges, so the home bridge exercises the inbound tracker, the CompAck table, the
-export snoop engine and the filter, and the requesting bridges exercise the
-outbound tracker and the remote snoop entries.
+Socket 0 is the home of every line. The other sockets (one in duo, two in quad)
+request through their bridges, so the home bridge exercises the inbound tracker,
+the CompAck table, the export snoop engine and the filter, and the requesting
+bridges exercise the outbound tracker and the remote snoop entries.
 
 The model contains:
 
 - caching agents with MOESI states per line. They issue RdShared, RdOwn,
-  Upgrade and WbReq, store in M or E (a store increments a value modulo 2),
-  evict clean lines silently and answer WbGo with WbData, or with WbCancel when a
-  snoop took the data first;
+  Upgrade and WbReq, store in M or E, evict clean lines silently and answer WbGo
+  with WbData, or with WbCancel when a snoop took the data first. The home socket
+  has at most one caching agent;
 - the home agent with memory and one transaction per line. It snoops its own
   agents, snoops the bridge through a foreign snoop entry (local requester) or as
   a self-snoop (proxy request), writes dirty snoop data to memory and grants S, E
@@ -53,7 +55,10 @@ The checks are:
 - one writer or many readers per line across all caches of all sockets, and at
   most one O copy;
 - every valid copy holds the last written value, and every grant is checked
-  against it when it is installed;
+  against it when it is installed. Data is kept as fresh or stale rather than as
+  a number. A store marks every other copy of the line stale wherever it is held
+  (caches, memory, link messages, tracker buffers), and a stale copy never turns
+  fresh again, so a value two stores old is caught as well;
 - a socket recorded as owner holds the line in at most one cache, and no other
   remote socket holds it;
 - every remote copy is recorded in the filter;
@@ -67,11 +72,39 @@ for it. While a transaction is in flight the filter legally lags the caches
 (for example between a grant and its CompAck write).
 
 Deadlock is checked in rumur's ``stuck`` mode. A rule may start draining at any
-time, after which the agents issue nothing new and only open work can move. A
-draining state with open work and no enabled rule is a deadlock. The drained
-state keeps one enabled rule, so it is not reported. We did not use rumur's
-liveness property here because its proof took most of the run time at these
-sizes.
+time while work is open, after which the agents issue nothing new and only open
+work can move. A draining state with open work and no enabled rule is a
+deadlock. The drained state keeps one enabled rule, so it is not reported. The
+drain doubles the state count. A single run of duo-2addr with the drain rule
+removed, outside ``make model``, had exactly half the states. We did not use
+rumur's liveness property here because its proof took most of the run time at
+these sizes.
+
+State reduction
+~~~~~~~~~~~~~~~
+
+The first quad-2addr model did not finish in 300 s, so the state was reduced
+before any stimulus was cut. By our reasoning, none of these changes hides a
+state that an invariant, an assertion or the drain check could fail on. It was
+not checked by a tool.
+
+- Requesting sockets, lines, caching agents of a socket and inbound entries are
+  scalarsets, and rumur's symmetry reduction (its default heuristic) keeps one
+  state per permutation. A request takes any free inbound entry, where the RTL
+  takes the lowest, because nothing in the protocol depends on the index.
+- Fields that mean nothing in the current state are undefined, including a read
+  entry's stale flag and every field of a free entry. Pins are a flag in the
+  entry that holds them, and the CompAck entry keeps "granted E or M" instead of
+  the grant state. A search flag that no rule read was removed.
+- Data as fresh or stale (above) merges states that differ only in the value
+  written.
+- Steps whose effects commute with every other rule are taken together: the
+  snoop receive with the first outbound search, the second search with the
+  response, the home agent's acceptance of a proxy read with its self-snoop
+  issue, the bridge's answer with the home agent's grant, and the arrival of a
+  grant with its install at the requesting agent. The windows between the search
+  and the broadcast and between the broadcast and the second search stay open,
+  because a writeback can move in them.
 
 Pipeline model
 --------------
@@ -115,51 +148,78 @@ Configurations and results
 
 The protocol model could not run every configuration at full size within the
 300 s limit, so the larger ones are cut down as listed. Every configuration keeps
-one remote snoop entry per link, one CompAck entry, one foreign snoop entry and
-one eviction entry.
+one REQ credit and one remote snoop entry per link, one CompAck entry, one
+foreign snoop entry and one eviction entry.
+
+Quad has three requesting sockets, and the quad configurations model two of them.
+The third had no caching agent in any configuration that fits the limit, so its
+link would carry nothing. With one REQ credit per link, two inbound entries are
+all that two links can hold, and a third entry would never be taken.
 
 .. list-table:: Protocol model configurations
    :header-rows: 1
 
    * - configuration
-     - sockets
+     - requesting sockets
      - lines
-     - caching agents (home / socket 1 / 2 / 3)
+     - caching agents (home / each requesting socket)
      - outbound entries per socket
      - inbound entries
      - stimulus left out
    * - duo-1addr
-     - 2
+     - 1
      - 1
      - 1 / 2
      - 2
      - 1
      - none
    * - duo-2addr
-     - 2
+     - 1
      - 2
      - 0 / 1
      - 1
      - 1
      - Upgrade, home-socket requests
    * - quad-1addr
-     - 4
-     - 1
-     - 0 / 1 / 1 / 0
-     - 1
-     - 3
-     - Upgrade, home-socket requests, socket 3 traffic
-   * - quad-2addr
-     - 4
      - 2
-     - 0 / 1 / 1 / 0
      - 1
-     - 3
-     - Upgrade, home-socket requests, socket 3 traffic
+     - 0 / 1
+     - 1
+     - 2
+     - Upgrade, home-socket requests
+   * - quad-2addr
+     - 2
+     - 2
+     - 0 / 1
+     - 1
+     - 2
+     - Upgrade, home-socket requests, writebacks and silent evictions in the
+       requesting sockets
+
+The quad-2addr cut leaves out every remote writeback and silent eviction, so a
+line leaves a requesting socket only through a snoop or a back-invalidation, and
+dirty data returns home only in snoop responses and eviction writebacks. That
+configuration therefore never reaches:
+
+- the link writeback, its owner check and the WB_PULL exchange;
+- a remote snoop that crosses a writeback, or an eviction that meets one;
+- a filter entry that records a socket which has already dropped its clean
+  copy, and so a snoop or back-invalidation of a socket that no longer holds
+  the line.
+
+Remote writebacks and silent evictions are checked with two lines in duo-2addr
+and with two requesting sockets in quad-1addr. Smaller cuts were tried first, in
+runs of the model outside ``make model``. With every stimulus of quad-1addr, and
+before the change for ``model_self_snoop_own_eviction``, quad-2addr explored 3.2
+million states in 300 s with 390 thousand still queued. With writebacks left out
+but silent evictions kept, and with the change, it explored 4.5 million with 300
+thousand queued. Neither run hit a violation in the part it explored.
 
 Results of ``dv/model/run.sh``, the script behind ``make model``, on the
 8-core team machine (states explored, wall time of the verifier alone, without
-rumur and the C compile):
+rumur and the C compile). The script was run once per group of configurations
+(``run.sh quad-2addr``, ``run.sh duo``, ``run.sh quad-1addr``, ``run.sh bound``)
+with the same settings that ``make model`` uses:
 
 .. list-table:: Results
    :header-rows: 1
@@ -171,46 +231,44 @@ rumur and the C compile):
      - result
    * - protocol
      - duo-1addr
-     - 2178484
-     - 74.4
+     - 423968
+     - 7.8
      - pass
    * - protocol
      - duo-2addr
-     - 1484040
-     - 90.5
+     - 105004
+     - 2.6
      - pass
    * - protocol
      - quad-1addr
-     - 459472
-     - 34.0
+     - 66842
+     - 2.6
      - pass
    * - protocol
      - quad-2addr
-     - 3240000 explored, not finished
-     - 300 (limit)
-     - timeout, no violation in the explored part
+     - 2538062
+     - 171.4
+     - pass
    * - pipeline
      - inbound
      - 1705
-     - 0.3
+     - 0.2
      - pass
    * - pipeline
      - outbound
      - 1027
-     - 0.2
+     - 0.1
      - pass
    * - pipeline
      - inbound, memo as written
-     - 139
+     - 46
      - 0.0
      - counterexample reproduced (expected)
 
-quad-2addr does not finish within the 300 s limit, so ``make model`` fails on
-it today. About 3.2 million states were explored, with 448 thousand still queued,
-and no invariant, assertion or deadlock was hit in that part. It is a known
-issue. Restricting socket 2 to one line was tried outside ``make model`` and did
-not finish within 300 s either. The configuration needs a larger cut or a cheaper
-state encoding.
+State counts are after symmetry reduction, so each counts a class of states that
+differ only by a permutation of sockets, lines, caching agents or inbound
+entries. They cannot be compared with the counts of the model before the
+reduction.
 
 The script also runs the pipeline model with the move left out of the bypass,
 as the memo reads today, and fails unless that copy still reports the
@@ -232,6 +290,10 @@ What the models leave out
   retention or NRU state. The filter has one set of one way.
 - The allocation arbiter of the outbound tracker and its rotation. Any waiting
   request can allocate.
+- Entry and credit counts. Every configuration has one REQ credit and one
+  remote snoop entry per link, one CompAck, foreign snoop and eviction entry, and
+  one or two outbound and inbound entries, far below the specification's counts.
+  Quad configurations model two of the three requesting sockets.
 - Credits other than REQ and SNP. RSP and DAT always sink, and the link queues
   are sized so that the model asserts they never overflow.
 - Wake lists at the home bridge are kept as an arrival rank per line, and the
@@ -240,9 +302,16 @@ What the models leave out
 - The reduced stimulus of the cut-down configurations (table above). In
   particular, foreign snoops run only in duo-1addr, which has one line and so no
   eviction. A foreign snoop that meets an eviction of its line is therefore not
-  reached by any configuration. The DR-7 cycle needs a third line (the self-snoop
-  waits for the eviction entry only when its own victim is a line other than the
-  one being evicted), so it is not reached either.
+  reached by any configuration. The DR-7 cycle needs a third line, because the
+  self-snoop that waits for the eviction entry is for neither the victim in the
+  way nor the line being evicted, so it is not reached either. The model has
+  covers for both cases (``COVER_EVICT_SNOOP``, ``COVER_DR7``), and a
+  configuration that sets one fails unless rumur reaches the case. No
+  configuration in ``run.sh`` sets them yet, because a home-socket agent with
+  two or three lines did not fit in the time we had.
+- Two caching agents in one requesting socket together with two lines. By our
+  reading, a duo configuration needs both to reach
+  ``model_self_snoop_own_eviction`` (below), and none is run.
 - Livelock in the protocol model. The drain check finds states with no way out,
   not cycles without progress. The pipeline model has a liveness check.
 
@@ -256,7 +325,8 @@ Where the memo leaves a choice open we took the following reading.
   broadcast would leave another agent of the socket in S, which is possible after
   a SnpShared left one agent in O and another in S.
 - A writeback entry counts as awaiting its data (``SRCH_BUSY``) from allocation
-  until the agent's WbData lands, parked entries included.
+  until the agent's WbData lands, parked entries included. The model keeps no
+  flag for it, because the broadcast and the second search run in every case.
 - The second search of the remote snoop entry never waits, because the agent's
   WbData lands in the outbound buffer in the step that answers WbGo. If the first
   search or the broadcast already supplied dirty data, the second search leaves
@@ -276,14 +346,14 @@ Where the memo leaves a choice open we took the following reading.
 Counterexamples
 ---------------
 
-Four counterexamples come from the protocol model and one from the pipeline
-model, each on the memo as written. Four are protocol faults and one
+Five counterexamples come from the protocol model and one from the pipeline
+model, each on the memo as written. Five are protocol faults and one
 (``model_victim_before_lookup``) is an assertion that is too strong. The
 committed models contain the proposed change in every case, so the results above
 check the protocol with the changes. Only the pipeline case is rerun by
-``make model``. The protocol cases were found while the model was built and
-their traces are kept here. Each case names the directed test that it becomes;
-none of these tests is written yet.
+``make model``. The protocol cases were found while the model was built or
+reduced, and their traces are kept here. Each case names the directed test that
+it becomes. None of these tests is written yet.
 
 ``sys/model_compack_before_move``: CompAck reaches the home before the CompAck
 table entry exists.
@@ -369,3 +439,32 @@ Proposed change: the assertion covers only contexts that hold a pin (a
 self-snoop past its lookup, a writeback past its owner check, a CompAck entry, a
 foreign snoop past its check). The test runs the sequence above on quad and
 checks that both reads complete.
+
+``sys/model_self_snoop_own_eviction``: a self-snoop waits for the eviction of its
+own line. Found as a deadlock by quad-2addr with writebacks left out, in a run
+outside ``make model``. By our reading the committed quad-2addr cut still
+reaches it, because the case needs no writeback or silent eviction.
+
+#. Socket 2 holds A in M, and the filter records it as owner.
+#. Socket 1's RdShared(A) takes inbound entry 1. The home agent accepts the
+   proxy read and locks A, and the self-snoop has not yet looked the filter up.
+#. Socket 2's RdShared(B) in inbound entry 0 misses in the same set, takes A's
+   way and starts the eviction of A. Socket 2 answers the back-invalidation with
+   its dirty data, so the eviction must write back.
+#. Entry 0 completes and the way now holds B.
+#. Entry 1's lookup misses on A with B as a valid victim and waits for the only
+   eviction entry. The eviction of A waits for the home agent to accept its
+   WbReq, and the home agent holds A for entry 1. Nothing can move.
+
+With more eviction entries free, the lookup would instead evict B and answer the
+home agent with FRSP_SNP_I while A's dirty data still sits in the eviction
+entry, so the home agent would grant stale memory data. We reached this by
+reasoning, and the model with one eviction entry does not show it.
+
+Proposed change: a self-snoop whose line is under eviction waits for the
+back-invalidation responses, answers the home agent with the eviction's data
+(FDAT_SNP_DATA, state I) and frees the eviction entry without a writeback, as a
+foreign snoop does. The lookup then runs as a miss. The test fills the set so
+that a remote read evicts a line that another socket owns dirty, and holds the
+filter port so that a second socket's read of the victim line is accepted by the
+home agent before its self-snoop looks the filter up.

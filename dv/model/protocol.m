@@ -2,25 +2,24 @@
 
 -- SIZES
 const
-  SOCKETS: 2;        -- 2 for duo, 4 for quad
-  LINES: 1;          -- both lines fall into the one filter set
-  HOME_CACHES: 2;    -- caching agents in the home socket
-  FIRST_CACHES: 2;   -- caching agents in socket 1
-  OTHER_CACHES: 1;   -- caching agents in socket 2 (quad)
-  LAST_CACHES: 1;    -- caching agents in socket 3 (quad)
-  HOME_LINES: 1;     -- lines that the home socket's agents use
-  MAX_CACHES: 2;
+  REMOTES: 1;        -- requesting sockets, 1 for duo and 2 for quad
+  LINES: 1;          -- every line falls into the one filter set
+  CACHES: 2;         -- caching agents in each requesting socket
+  HOME_CACHE: true;  -- one caching agent in the home socket
   OUT_ENTRIES: 2;    -- outbound entries per requesting bridge
-  IN_ENTRIES: 2;     -- inbound entries at the home bridge
-  REQ_CREDITS: 2;    -- IN_ENTRIES / (SOCKETS - 1)
+  IN_ENTRIES: 1;     -- inbound entries at the home bridge
+  REQ_CREDITS: 1;    -- REQ credits per link
   ACK_ENTRIES: 1;
   XSNP_ENTRIES: 1;
   EVICT_ENTRIES: 1;
   RSNP_ENTRIES: 1;   -- remote snoop entries per requesting bridge
   UPGRADES: true;          -- agents in S may issue Upgrade
-  HOME_WRITEBACKS: true;   -- agents of the home socket may write back
+  WRITEBACKS: true;        -- requesting sockets' agents may write back
+  SILENT_EVICTS: true;     -- requesting sockets' agents may drop clean lines
+  HOME_WRITEBACKS: true;   -- the home socket's agent may write back
+  COVER_EVICT_SNOOP: false;  -- must reach a foreign snoop that meets an eviction
+  COVER_DR7: false;          -- must reach the design review's DR-7 case
   CHAN_DEPTH: 4;
-  HOME: 0;
   TO_HOME: 0;
   TO_REMOTE: 1;
   VC_REQ: 0;
@@ -29,13 +28,12 @@ const
   VC_DAT: 3;
 
 type
-  Sock: 0..SOCKETS-1;
-  Remote: 1..SOCKETS-1;
-  Line: 0..LINES-1;
-  Cid: 0..MAX_CACHES-1;
-  Val: 0..1;
+  Remote: scalarset(REMOTES);
+  Line: scalarset(LINES);
+  Cid: scalarset(CACHES);
+  Val: boolean;      -- true while the copy holds the last written value
   OutIdx: 0..OUT_ENTRIES-1;
-  InIdx: 0..IN_ENTRIES-1;
+  InIdx: scalarset(IN_ENTRIES);
   AckIdx: 0..ACK_ENTRIES-1;
   XsIdx: 0..XSNP_ENTRIES-1;
   EvIdx: 0..EVICT_ENTRIES-1;
@@ -49,7 +47,8 @@ type
   Space: enum {T_OUT, T_IN, T_SNP, T_EVICT};
   Ctx: record
     space: Space;
-    idx: CtxIdx;
+    idx: CtxIdx;       -- T_OUT, T_SNP and T_EVICT
+    inidx: InIdx;      -- T_IN
   end;
 
   LinkOp: enum {
@@ -63,15 +62,20 @@ type
     line: Line;
     srcsp: Space;
     srcidx: CtxIdx;
+    srcin: InIdx;
     dstsp: Space;
     dstidx: CtxIdx;
+    dstin: InIdx;
     state: Moesi;    -- grant state, or the state left in the snooped socket
     val: Val;
   end;
 
   Dir: 0..1;
   Vc: 0..3;
-  ChanId: 0..(SOCKETS-1)*8-1;
+  Queue: record
+    count: 0..CHAN_DEPTH;
+    slot: array[0..CHAN_DEPTH-1] of Msg;
+  end;
 
   -- caching agent, one line
   CacheLine: record
@@ -96,7 +100,7 @@ type
     val: Val;
   end;
 
-  OutState: enum {O_FREE, O_PARKED, O_ISSUE, O_RD_SENT, O_DELIVER, O_ACK,
+  OutState: enum {O_FREE, O_PARKED, O_ISSUE, O_RD_SENT, O_ACK,
                   O_WB_GO, O_WB_HELD, O_WB_SENT, O_WB_PULLED};
   OutEntry: record
     st: OutState;
@@ -108,19 +112,18 @@ type
     rank: Rank;
   end;
 
-  RsnpState: enum {R_FREE, R_SEARCH, R_BCAST, R_RESEARCH, R_RESPOND};
+  RsnpState: enum {R_FREE, R_BCAST, R_RESEARCH};
   RsnpEntry: record
     st: RsnpState;
     line: Line;
     op: SnpOp;
     src: Ctx;
-    busy: boolean;     -- search found a writeback awaiting its data
     dirty: boolean;
     val: Val;
     shared: boolean;
   end;
 
-  InState: enum {I_FREE, I_PARKED, I_PROXY, I_SNOOP, I_GRANT_WAIT, I_GRANTED,
+  InState: enum {I_FREE, I_PARKED, I_PROXY, I_SNOOP, I_GRANTED,
                  I_WB_CHECK, I_WB_REQ, I_WB_GO, I_WB_PULL, I_WB_WRITE};
   SelfState: enum {SS_LOOKUP, SS_FANOUT};
   InEntry: record
@@ -130,12 +133,12 @@ type
     otag: OutIdx;
     op: ReqKind;
     rank: Rank;
-    acc: boolean;
     ss: SelfState;
     fan: Fanout;
     gst: Moesi;
     gval: Val;
     wbdata: boolean;   -- the pulled writeback brought data, not a cancel
+    pin: boolean;      -- holds the way of its line
   end;
 
   AckState: enum {A_FREE, A_WAIT, A_GOT};
@@ -143,7 +146,7 @@ type
     st: AckState;
     line: Line;
     src: Remote;
-    gst: Moesi;
+    owner: boolean;    -- granted E or M
     left: array[Remote] of boolean;
   end;
 
@@ -152,6 +155,7 @@ type
     st: XsState;
     line: Line;
     fan: Fanout;
+    pin: boolean;
   end;
 
   EvState: enum {E_FREE, E_FANOUT, E_WB};
@@ -159,13 +163,7 @@ type
     st: EvState;
     line: Line;
     fan: Fanout;
-    acc: boolean;
     taken: boolean;    -- a foreign snoop took the data
-  end;
-
-  Pin: record
-    valid: boolean;
-    tag: Line;
   end;
 
   BridgeRsp: enum {BR_NONE, BR_I, BR_S, BR_DATA};
@@ -174,7 +172,7 @@ type
   HaTxn: record
     busy: boolean;
     who: HaWho;
-    idx: CtxIdx;
+    idx: InIdx;
     op: ReqKind;
     ph: HaPhase;
     ldirty: boolean;
@@ -185,10 +183,9 @@ type
   end;
 
 var
-  cache: array[Sock] of array[Cid] of array[Line] of CacheLine;
-  lastw: array[Line] of Val;
-  qcount: array[ChanId] of 0..CHAN_DEPTH;
-  qslot: array[ChanId] of array[0..CHAN_DEPTH-1] of Msg;
+  hcache: array[Line] of CacheLine;
+  cache: array[Remote] of array[Cid] of array[Line] of CacheLine;
+  chan: array[Remote] of array[Dir] of array[Vc] of Queue;
 
   outb: array[Remote] of array[OutIdx] of OutEntry;
   rsnp: array[Remote] of RsnpEntry;
@@ -197,9 +194,6 @@ var
   ackt: array[AckIdx] of AckEntry;
   xsnp: array[XsIdx] of XsEntry;
   evict: array[EvIdx] of EvEntry;
-  pin_in: array[InIdx] of Pin;
-  pin_ack: array[AckIdx] of Pin;
-  pin_xs: array[XsIdx] of Pin;
 
   fvalid: boolean;
   ftag: Line;
@@ -213,24 +207,39 @@ var
   draining: boolean;   -- agents issue nothing new, open work must finish
 
 -- HELPERS
-function present(s: Sock; c: Cid): boolean;
-begin
-  if s = HOME then return c < HOME_CACHES; end;
-  if s = 1 then return c < FIRST_CACHES; end;
-  if s = 2 then return c < OTHER_CACHES; end;
-  return c < LAST_CACHES;
-end;
-
-function uses(s: Sock; c: Cid; a: Line): boolean;
-begin
-  return present(s, c) & (s != HOME | a < HOME_LINES);
-end;
-
 function ctx(sp: Space; i: CtxIdx): Ctx;
 var x: Ctx;
 begin
+  undefine x;
   x.space := sp;
   x.idx := i;
+  return x;
+end;
+
+function in_ctx(i: InIdx): Ctx;
+var x: Ctx;
+begin
+  undefine x;
+  x.space := T_IN;
+  x.inidx := i;
+  return x;
+end;
+
+-- CompAck is matched by line at the home, so it names no inbound entry
+function no_ctx(sp: Space): Ctx;
+var x: Ctx;
+begin
+  undefine x;
+  x.space := sp;
+  return x;
+end;
+
+function src_of(m: Msg): Ctx;
+var x: Ctx;
+begin
+  undefine x;
+  x.space := m.srcsp;
+  if m.srcsp = T_IN then x.inidx := m.srcin; else x.idx := m.srcidx; end;
   return x;
 end;
 
@@ -241,45 +250,42 @@ begin
   m.op := op;
   m.line := a;
   m.srcsp := src.space;
-  m.srcidx := src.idx;
+  if !isundefined(src.idx) then m.srcidx := src.idx; end;
+  if !isundefined(src.inidx) then m.srcin := src.inidx; end;
   m.dstsp := dst.space;
-  m.dstidx := dst.idx;
+  if !isundefined(dst.idx) then m.dstidx := dst.idx; end;
+  if !isundefined(dst.inidx) then m.dstin := dst.inidx; end;
   return m;
 end;
 
-function chid(s: Remote; d: Dir; v: Vc): ChanId;
-begin
-  return (s - 1) * 8 + d * 4 + v;
-end;
-
 procedure send(s: Remote; d: Dir; v: Vc; m: Msg);
-var q: ChanId;
 begin
-  q := chid(s, d, v);
-  assert qcount[q] < CHAN_DEPTH "link queue overflow";
-  qslot[q][qcount[q]] := m;
-  qcount[q] := qcount[q] + 1;
+  alias q: chan[s][d][v] do
+    assert q.count < CHAN_DEPTH "link queue overflow";
+    q.slot[q.count] := m;
+    q.count := q.count + 1;
+  endalias;
 end;
 
 function head(s: Remote; d: Dir; v: Vc): Msg;
 begin
-  return qslot[chid(s, d, v)][0];
+  return chan[s][d][v].slot[0];
 end;
 
 procedure pop(s: Remote; d: Dir; v: Vc);
-var q: ChanId;
 begin
-  q := chid(s, d, v);
-  for i: 0..CHAN_DEPTH-2 do
-    qslot[q][i] := qslot[q][i + 1];
-  end;
-  undefine qslot[q][CHAN_DEPTH-1];
-  qcount[q] := qcount[q] - 1;
+  alias q: chan[s][d][v] do
+    for i: 0..CHAN_DEPTH-2 do
+      q.slot[i] := q.slot[i + 1];
+    end;
+    undefine q.slot[CHAN_DEPTH-1];
+    q.count := q.count - 1;
+  endalias;
 end;
 
 function pending(s: Remote; d: Dir; v: Vc): boolean;
 begin
-  return qcount[chid(s, d, v)] > 0;
+  return chan[s][d][v].count > 0;
 end;
 
 function valid_st(x: Moesi): boolean;
@@ -354,17 +360,17 @@ end;
 -- FILTER
 function way_pinned(): boolean;
 begin
-  return (exists i: InIdx do pin_in[i].valid end)
-       | (exists k: AckIdx do pin_ack[k].valid end)
-       | (exists f: XsIdx do pin_xs[f].valid end);
+  return (exists i: InIdx do inb[i].st != I_FREE & inb[i].pin end)
+       | (exists k: AckIdx do ackt[k].st != A_FREE end)
+       | (exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].pin end);
 end;
 
 -- a pin or reservation on the way held for a line other than a
 function pinned_other(a: Line): boolean;
 begin
-  return (exists i: InIdx do pin_in[i].valid & pin_in[i].tag != a end)
-       | (exists k: AckIdx do pin_ack[k].valid & pin_ack[k].tag != a end)
-       | (exists f: XsIdx do pin_xs[f].valid & pin_xs[f].tag != a end);
+  return (exists i: InIdx do inb[i].st != I_FREE & inb[i].pin & inb[i].line != a end)
+       | (exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line != a end)
+       | (exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].pin & xsnp[f].line != a end);
 end;
 
 function filter_hit(a: Line): boolean;
@@ -377,20 +383,19 @@ begin
   return fvalid & ftag = a & pinned_other(a);
 end;
 
-procedure filter_write(a: Line; left: array[Remote] of boolean; own_valid: boolean; own: Remote);
+-- leaves the owner clear, the caller records one
+procedure filter_write(a: Line; left: array[Remote] of boolean);
 begin
+  fown_valid := false;
+  undefine fown;
   if exists s: Remote do left[s] end then
     fvalid := true;
     ftag := a;
     fpres := left;
-    fown_valid := own_valid;
-    if own_valid then fown := own; else undefine fown; end;
   else
     fvalid := false;
     undefine ftag;
     for s: Remote do fpres[s] := false; end;
-    fown_valid := false;
-    undefine fown;
   end;
 end;
 
@@ -415,7 +420,7 @@ end;
 function req_credit(s: Remote): boolean;
 var n: 0..IN_ENTRIES + CHAN_DEPTH;
 begin
-  n := qcount[chid(s, TO_HOME, VC_REQ)];
+  n := chan[s][TO_HOME][VC_REQ].count;
   for i: InIdx do
     if inb[i].st != I_FREE & inb[i].src = s then n := n + 1; end;
   end;
@@ -425,7 +430,7 @@ end;
 function snp_credit(s: Remote): boolean;
 var n: 0..RSNP_ENTRIES + CHAN_DEPTH;
 begin
-  n := qcount[chid(s, TO_REMOTE, VC_SNP)];
+  n := chan[s][TO_REMOTE][VC_SNP].count;
   if rsnp[s].st != R_FREE then n := n + 1; end;
   return n < RSNP_ENTRIES;
 end;
@@ -465,18 +470,6 @@ procedure clear_ha(a: Line);
 begin
   undefine ha[a];
   ha[a].busy := false;
-end;
-
-procedure clear_pin(var p: Pin);
-begin
-  undefine p;
-  p.valid := false;
-end;
-
-procedure set_pin(var p: Pin; a: Line);
-begin
-  p.valid := true;
-  p.tag := a;
 end;
 
 -- OUTBOUND WAKE LIST
@@ -530,44 +523,39 @@ begin
        & !(exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line = a end)
        & !(exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].line = a end)
        & !(exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = a end)
-       & !(exists i: InIdx do pin_in[i].valid & pin_in[i].tag = a end)
-       & !(exists k: AckIdx do pin_ack[k].valid & pin_ack[k].tag = a end)
-       & !(exists f: XsIdx do pin_xs[f].valid & pin_xs[f].tag = a end)
        & !ha[a].busy;
 end;
 
 function grant_to(s: Remote; a: Line): boolean;
 begin
-  return (exists e: OutIdx do outb[s][e].st = O_DELIVER & outb[s][e].line = a end)
-       | (exists c: Cid do cache[s][c][a].gnt end)
-       | (exists q: 0..CHAN_DEPTH-1 do q < qcount[chid(s, TO_REMOTE, VC_DAT)]
-            & qslot[chid(s, TO_REMOTE, VC_DAT)][q].op = L_DATA_GRANT
-            & qslot[chid(s, TO_REMOTE, VC_DAT)][q].line = a end);
+  return (exists q: 0..CHAN_DEPTH-1 do q < chan[s][TO_REMOTE][VC_DAT].count
+            & chan[s][TO_REMOTE][VC_DAT].slot[q].op = L_DATA_GRANT
+            & chan[s][TO_REMOTE][VC_DAT].slot[q].line = a end);
 end;
 
 -- START
 startstate "reset"
 begin
-  for s: Sock do for c: Cid do for a: Line do
-    clear_cache(cache[s][c][a]);
-  end; end; end;
   for a: Line do
-    lastw[a] := 0;
-    mem[a] := 0;
+    clear_cache(hcache[a]);
+    mem[a] := true;
     clear_ha(a);
   end;
   for s: Remote do
+    for c: Cid do for a: Line do
+      clear_cache(cache[s][c][a]);
+    end; end;
     for d: Dir do for v: Vc do
-      undefine qslot[chid(s, d, v)];
-      qcount[chid(s, d, v)] := 0;
+      undefine chan[s][d][v];
+      chan[s][d][v].count := 0;
     end; end;
     for e: OutIdx do clear_out(s, e); end;
     undefine rsnp[s];
     rsnp[s].st := R_FREE;
   end;
-  for i: InIdx do clear_in(i); clear_pin(pin_in[i]); end;
-  for k: AckIdx do clear_ack(k); clear_pin(pin_ack[k]); end;
-  for f: XsIdx do clear_xs(f); clear_pin(pin_xs[f]); end;
+  for i: InIdx do clear_in(i); end;
+  for k: AckIdx do clear_ack(k); end;
+  for f: XsIdx do clear_xs(f); end;
   for v: EvIdx do clear_ev(v); end;
   fvalid := false;
   undefine ftag;
@@ -578,80 +566,140 @@ begin
 end;
 
 -- CACHING AGENTS
-ruleset s: Sock; c: Cid; a: Line do
-  alias x: cache[s][c][a] do
-
-  rule "store"
-    !draining & present(s, c) & x.pend = P_NONE & (x.st = C_M | x.st = C_E)
-  ==>
-  begin
-    x.st := C_M;
-    x.val := (x.val + 1) % 2;
-    lastw[a] := x.val;
+-- Data is kept as fresh or stale rather than as a value. A store makes every other
+-- copy of the line stale, wherever it is held, and a stale copy never turns fresh again.
+procedure stale_msgs(var q: Queue; a: Line);
+begin
+  for j: 0..CHAN_DEPTH-1 do
+    if j < q.count & q.slot[j].line = a & !isundefined(q.slot[j].val) then
+      q.slot[j].val := false;
+    end;
   end;
+end;
 
-  rule "silent evict"
-    !draining & present(s, c) & x.pend = P_NONE & (x.st = C_S | x.st = C_E)
-  ==>
-  begin
+procedure stale_line(var x: CacheLine);
+begin
+  if !isundefined(x.val) then x.val := false; end;
+  if !isundefined(x.gval) then x.gval := false; end;
+end;
+
+procedure stale_fanout(var f: Fanout);
+begin
+  if !isundefined(f.val) then f.val := false; end;
+end;
+
+procedure stale_all(a: Line);
+begin
+  mem[a] := false;
+  stale_line(hcache[a]);
+  if !isundefined(ha[a].lval) then ha[a].lval := false; end;
+  if !isundefined(ha[a].bval) then ha[a].bval := false; end;
+  for s: Remote do
+    for c: Cid do stale_line(cache[s][c][a]); end;
+    for d: Dir do for v: Vc do stale_msgs(chan[s][d][v], a); end; end;
+    for e: OutIdx do
+      if outb[s][e].st != O_FREE & outb[s][e].line = a & !isundefined(outb[s][e].val) then
+        outb[s][e].val := false;
+      end;
+    end;
+    if rsnp[s].st != R_FREE & rsnp[s].line = a & !isundefined(rsnp[s].val) then
+      rsnp[s].val := false;
+    end;
+  end;
+  for i: InIdx do
+    if inb[i].st != I_FREE & inb[i].line = a then
+      if !isundefined(inb[i].gval) then inb[i].gval := false; end;
+      stale_fanout(inb[i].fan);
+    end;
+  end;
+  for f: XsIdx do
+    if xsnp[f].st != X_FREE & xsnp[f].line = a then stale_fanout(xsnp[f].fan); end;
+  end;
+  for v: EvIdx do
+    if evict[v].st != E_FREE & evict[v].line = a then stale_fanout(evict[v].fan); end;
+  end;
+end;
+
+procedure store(var x: CacheLine; a: Line);
+begin
+  stale_all(a);
+  x.st := C_M;
+  x.val := true;
+end;
+
+procedure silent_evict(var x: CacheLine);
+begin
+  x.st := C_I;
+  undefine x.val;
+end;
+
+procedure install(var x: CacheLine; a: Line);
+begin
+  assert x.gval "read returned a stale value";
+  x.st := x.gst;
+  x.val := x.gval;
+  x.pend := P_NONE;
+  x.acc := false;
+  x.gnt := false;
+  undefine x.gst;
+  undefine x.gval;
+end;
+
+procedure wb_done(var x: CacheLine);
+begin
+  if !x.taken then
     x.st := C_I;
     undefine x.val;
   end;
+  x.pend := P_NONE;
+  x.acc := false;
+  x.taken := false;
+  x.wbgo := false;
+end;
+
+ruleset s: Remote; c: Cid; a: Line do
+  alias x: cache[s][c][a] do
+
+  rule "store"
+    !draining & x.pend = P_NONE & (x.st = C_M | x.st = C_E)
+  ==>
+  begin
+    store(x, a);
+  end;
+
+  rule "silent evict"
+    SILENT_EVICTS & !draining & x.pend = P_NONE & (x.st = C_S | x.st = C_E)
+  ==>
+  begin
+    silent_evict(x);
+  end;
 
   rule "RdShared"
-    !draining & uses(s, c, a) & x.pend = P_NONE & x.st = C_I
+    !draining & x.pend = P_NONE & x.st = C_I
   ==>
   begin
     x.pend := P_RDS;
   end;
 
   rule "RdOwn"
-    !draining & uses(s, c, a) & x.pend = P_NONE & x.st = C_I
+    !draining & x.pend = P_NONE & x.st = C_I
   ==>
   begin
     x.pend := P_RDO;
   end;
 
   rule "Upgrade"
-    UPGRADES & !draining & present(s, c) & x.pend = P_NONE & x.st = C_S
+    UPGRADES & !draining & x.pend = P_NONE & x.st = C_S
   ==>
   begin
     x.pend := P_UPG;
   end;
 
   rule "WbReq"
-    (HOME_WRITEBACKS | s != HOME) & !draining & present(s, c) & x.pend = P_NONE & (x.st = C_M | x.st = C_O)
+    WRITEBACKS & !draining & x.pend = P_NONE & (x.st = C_M | x.st = C_O)
   ==>
   begin
     x.pend := P_WB;
-  end;
-
-  rule "install grant"
-    x.gnt
-  ==>
-  var found: boolean;
-  begin
-    assert x.gval = lastw[a] "read returned a stale value";
-    x.st := x.gst;
-    x.val := x.gval;
-    x.pend := P_NONE;
-    x.acc := false;
-    x.gnt := false;
-    undefine x.gst;
-    undefine x.gval;
-    if s = HOME then
-      assert ha[a].busy & ha[a].ph = H_GRANTED & ha[a].who = W_CACHE "CompAck without grant";
-      clear_ha(a);
-    else
-      found := false;
-      for e: OutIdx do
-        if outb[s][e].st = O_DELIVER & outb[s][e].line = a & outb[s][e].cache = c then
-          outb[s][e].st := O_ACK;
-          found := true;
-        end;
-      end;
-      assert found "CompAck matches no outbound entry";
-    end;
   end;
 
   rule "answer WbGo"
@@ -659,33 +707,87 @@ ruleset s: Sock; c: Cid; a: Line do
   ==>
   var found: boolean;
   begin
-    if s = HOME then
-      assert ha[a].busy & ha[a].ph = H_WBGO "writeback data without WbGo";
-      if !x.taken then mem[a] := x.val; end;
-      clear_ha(a);
-    else
-      found := false;
-      for e: OutIdx do
-        if outb[s][e].st = O_WB_GO & outb[s][e].line = a & outb[s][e].cache = c then
-          found := true;
-          if x.taken then
-            out_retire(s, e);
-          else
-            outb[s][e].st := O_WB_HELD;
-            outb[s][e].val := x.val;
-          end;
+    found := false;
+    for e: OutIdx do
+      if outb[s][e].st = O_WB_GO & outb[s][e].line = a & outb[s][e].cache = c then
+        found := true;
+        if x.taken then
+          out_retire(s, e);
+        else
+          outb[s][e].st := O_WB_HELD;
+          outb[s][e].val := x.val;
         end;
       end;
-      assert found "writeback data matches no outbound entry";
     end;
-    if !x.taken then
-      x.st := C_I;
-      undefine x.val;
-    end;
-    x.pend := P_NONE;
-    x.acc := false;
-    x.taken := false;
-    x.wbgo := false;
+    assert found "writeback data matches no outbound entry";
+    wb_done(x);
+  end;
+
+  endalias;
+end;
+
+ruleset a: Line do
+  alias x: hcache[a] do
+
+  rule "home store"
+    HOME_CACHE & !draining & x.pend = P_NONE & (x.st = C_M | x.st = C_E)
+  ==>
+  begin
+    store(x, a);
+  end;
+
+  rule "home silent evict"
+    HOME_CACHE & !draining & x.pend = P_NONE & (x.st = C_S | x.st = C_E)
+  ==>
+  begin
+    silent_evict(x);
+  end;
+
+  rule "home RdShared"
+    HOME_CACHE & !draining & x.pend = P_NONE & x.st = C_I
+  ==>
+  begin
+    x.pend := P_RDS;
+  end;
+
+  rule "home RdOwn"
+    HOME_CACHE & !draining & x.pend = P_NONE & x.st = C_I
+  ==>
+  begin
+    x.pend := P_RDO;
+  end;
+
+  rule "home Upgrade"
+    HOME_CACHE & UPGRADES & !draining & x.pend = P_NONE & x.st = C_S
+  ==>
+  begin
+    x.pend := P_UPG;
+  end;
+
+  rule "home WbReq"
+    HOME_CACHE & HOME_WRITEBACKS & !draining & x.pend = P_NONE & (x.st = C_M | x.st = C_O)
+  ==>
+  begin
+    x.pend := P_WB;
+  end;
+
+  rule "home install grant"
+    x.gnt
+  ==>
+  begin
+    install(x, a);
+    assert ha[a].busy & ha[a].ph = H_GRANTED & ha[a].who = W_CACHE "CompAck without grant";
+    clear_ha(a);
+  end;
+
+  rule "home answers WbGo"
+    x.wbgo
+  ==>
+  begin
+    assert ha[a].busy & ha[a].ph = H_WBGO "writeback data without WbGo";
+    if !x.taken then mem[a] := x.val; end;
+    clear_ha(a);
+    wb_done(x);
   end;
 
   endalias;
@@ -694,7 +796,7 @@ end;
 -- OUTBOUND TRACKER
 ruleset s: Remote; c: Cid; a: Line do
   rule "outbound allocate"
-    present(s, c) & cache[s][c][a].pend != P_NONE & !cache[s][c][a].acc
+    cache[s][c][a].pend != P_NONE & !cache[s][c][a].acc
     & exists e: OutIdx do outb[s][e].st = O_FREE end
   ==>
   var e: OutIdx; n: Rank; active: boolean;
@@ -711,7 +813,7 @@ ruleset s: Remote; c: Cid; a: Line do
     outb[s][e].line := a;
     outb[s][e].cache := c;
     outb[s][e].op := cache[s][c][a].pend;
-    outb[s][e].stale := false;
+    if cache[s][c][a].pend = P_WB then outb[s][e].stale := false; end;
     if active then
       outb[s][e].st := O_PARKED;
       outb[s][e].rank := n;
@@ -755,7 +857,7 @@ ruleset s: Remote; e: OutIdx do
     o.st = O_ACK
   ==>
   begin
-    send(s, TO_HOME, VC_RSP, msg(L_COMP_ACK, o.line, ctx(T_OUT, e), ctx(T_IN, 0)));
+    send(s, TO_HOME, VC_RSP, msg(L_COMP_ACK, o.line, ctx(T_OUT, e), no_ctx(T_IN)));
     out_retire(s, e);
   end;
 
@@ -763,6 +865,23 @@ ruleset s: Remote; e: OutIdx do
 end;
 
 -- REQUESTING BRIDGE RECEIVE
+-- Takes the data of a writeback entry holding it. An entry still awaiting its agent's
+-- data is left to the broadcast and the second search.
+procedure search_writebacks(s: Remote);
+begin
+  alias r: rsnp[s] do
+  for e: OutIdx do
+    if outb[s][e].st != O_FREE & outb[s][e].op = P_WB & outb[s][e].line = r.line
+       & (outb[s][e].st = O_WB_HELD | outb[s][e].st = O_WB_SENT) & !outb[s][e].stale
+       & !r.dirty then
+      r.dirty := true;
+      r.val := outb[s][e].val;
+      outb[s][e].stale := true;
+    end;
+  end;
+  endalias;
+end;
+
 ruleset s: Remote do
 
   rule "remote receives data"
@@ -779,12 +898,14 @@ ruleset s: Remote do
     if outb[s][e].st != O_RD_SENT | outb[s][e].line != m.line then
       error "grant for an outbound entry in the wrong state";
     end;
+    -- The agent installs the grant in the step that the data arrives. Its line sees no
+    -- snoop and no other request before the CompAck, so no order is lost.
     alias x: cache[s][outb[s][e].cache][m.line] do
-      x.gnt := true;
       x.gst := m.state;
       x.gval := m.val;
+      install(x, m.line);
     endalias;
-    outb[s][e].st := O_DELIVER;
+    outb[s][e].st := O_ACK;
   end;
 
   rule "remote receives response"
@@ -804,9 +925,9 @@ ruleset s: Remote do
         error "WB_PULL for an entry in the wrong state";
       end;
       if o.stale then
-        send(s, TO_HOME, VC_RSP, msg(L_WB_CANCEL, o.line, ctx(T_OUT, e), ctx(m.srcsp, m.srcidx)));
+        send(s, TO_HOME, VC_RSP, msg(L_WB_CANCEL, o.line, ctx(T_OUT, e), src_of(m)));
       else
-        r := msg(L_DATA_WB, o.line, ctx(T_OUT, e), ctx(m.srcsp, m.srcidx));
+        r := msg(L_DATA_WB, o.line, ctx(T_OUT, e), src_of(m));
         r.val := o.val;
         send(s, TO_HOME, VC_DAT, r);
       end;
@@ -822,6 +943,8 @@ ruleset s: Remote do
     endalias;
   end;
 
+  -- The first search is taken with the receive. The pop leaves the SNP credit count
+  -- unchanged and nothing else reads the entry, so no order is lost.
   rule "remote receives snoop"
     pending(s, TO_REMOTE, VC_SNP)
   ==>
@@ -837,13 +960,13 @@ ruleset s: Remote do
     end;
     -- the home never snoops a line while its grant to this socket is in flight
     assert !grant_to(s, m.line) "snoop crossed a grant";
-    rsnp[s].st := R_SEARCH;
     rsnp[s].line := m.line;
     rsnp[s].op := (m.op = L_SNP_SHARED ? SNP_SHARED : SNP_INV);
-    rsnp[s].src := ctx(m.srcsp, m.srcidx);
+    rsnp[s].src := src_of(m);
     rsnp[s].dirty := false;
     rsnp[s].shared := false;
-    rsnp[s].busy := false;
+    search_writebacks(s);
+    rsnp[s].st := R_BCAST;
   end;
 
 end;
@@ -852,38 +975,18 @@ end;
 ruleset s: Remote do
   alias r: rsnp[s] do
 
-  rule "remote snoop search"
-    r.st = R_SEARCH
-  ==>
-  begin
-    for e: OutIdx do
-      if outb[s][e].st != O_FREE & outb[s][e].op = P_WB & outb[s][e].line = r.line then
-        if (outb[s][e].st = O_WB_HELD | outb[s][e].st = O_WB_SENT) & !outb[s][e].stale then
-          r.dirty := true;
-          r.val := outb[s][e].val;
-          outb[s][e].stale := true;
-        elsif outb[s][e].st = O_PARKED | outb[s][e].st = O_ISSUE | outb[s][e].st = O_WB_GO then
-          r.busy := true;
-        end;
-      end;
-    end;
-    r.st := R_BCAST;
-  end;
-
   rule "remote snoop broadcast"
     r.st = R_BCAST
   ==>
   var v: Val;
   begin
     for c: Cid do
-      if present(s, c) then
-        if snoop_agent(cache[s][c][r.line], r.op, v) then
-          assert !r.dirty "two dirty copies in one socket";
-          r.dirty := true;
-          r.val := v;
-        end;
-        if valid_st(cache[s][c][r.line].st) then r.shared := true; end;
+      if snoop_agent(cache[s][c][r.line], r.op, v) then
+        assert !r.dirty "two dirty copies in one socket";
+        r.dirty := true;
+        r.val := v;
       end;
+      if valid_st(cache[s][c][r.line].st) then r.shared := true; end;
     end;
     r.st := R_RESEARCH;
   end;
@@ -891,28 +994,14 @@ ruleset s: Remote do
   -- Search again whatever the first search found, because a writeback that was still in
   -- the request queue can take the agent's data before the broadcast reaches it. The
   -- agent's WbData lands in the outbound buffer in the step that answers WbGo, so this
-  -- search never has to wait for data on the fabric.
-  rule "remote snoop search again"
+  -- search never has to wait for data on the fabric. The response leaves in the same
+  -- step, because a later one would only reorder it against messages it commutes with.
+  rule "remote snoop searches again and responds"
     r.st = R_RESEARCH
-  ==>
-  begin
-    for e: OutIdx do
-      if outb[s][e].st != O_FREE & outb[s][e].op = P_WB & outb[s][e].line = r.line
-         & (outb[s][e].st = O_WB_HELD | outb[s][e].st = O_WB_SENT) & !outb[s][e].stale
-         & !r.dirty then
-        r.dirty := true;
-        r.val := outb[s][e].val;
-        outb[s][e].stale := true;
-      end;
-    end;
-    r.st := R_RESPOND;
-  end;
-
-  rule "remote snoop respond"
-    r.st = R_RESPOND
   ==>
   var m: Msg;
   begin
+    if !r.dirty then search_writebacks(s); end;
     if r.dirty then
       m := msg(L_DATA_SNP, r.line, ctx(T_SNP, 0), r.src);
       m.state := (r.shared ? C_S : C_I);
@@ -929,67 +1018,105 @@ ruleset s: Remote do
 end;
 
 -- HOME AGENT
-procedure ha_snoop_local(a: Line; except_valid: boolean; except: Cid; op: SnpOp);
+procedure ha_snoop_local(a: Line; snoop_cache: boolean; op: SnpOp);
 var v: Val;
 begin
   ha[a].ldirty := false;
   ha[a].lshare := false;
-  for c: Cid do
-    if present(HOME, c) & !(except_valid & c = except) then
-      if snoop_agent(cache[HOME][c][a], op, v) then
-        assert !ha[a].ldirty "two dirty copies in the home socket";
-        ha[a].ldirty := true;
-        ha[a].lval := v;
-      end;
-      if valid_st(cache[HOME][c][a].st) then ha[a].lshare := true; end;
+  if HOME_CACHE & snoop_cache then
+    if snoop_agent(hcache[a], op, v) then
+      ha[a].ldirty := true;
+      ha[a].lval := v;
     end;
+    if valid_st(hcache[a].st) then ha[a].lshare := true; end;
   end;
 end;
+
+procedure ha_grant(a: Line);
+var v: Val; g: Moesi;
+begin
+  alias h: ha[a] do
+    assert h.busy & h.ph = H_SNP_WAIT & h.brsp != BR_NONE "bridge answer without a home transaction";
+    assert !(h.ldirty & h.brsp = BR_DATA) "dirty data from two sockets";
+    if h.ldirty then
+      v := h.lval;
+      mem[a] := v;
+    elsif h.brsp = BR_DATA then
+      v := h.bval;
+      mem[a] := v;
+    else
+      v := mem[a];
+    end;
+    if h.op = P_RDS then
+      g := ((!h.lshare & h.brsp = BR_I) ? C_E : C_S);
+    else
+      g := C_M;
+    end;
+    if h.who = W_CACHE then
+      hcache[a].gnt := true;
+      hcache[a].gst := g;
+      hcache[a].gval := v;
+    else
+      assert inb[h.idx].st = I_SNOOP "grant to an inbound entry in the wrong state";
+      inb[h.idx].st := I_GRANTED;
+      inb[h.idx].gst := g;
+      inb[h.idx].gval := v;
+    end;
+    h.ph := H_GRANTED;
+    undefine h.ldirty;
+    undefine h.lshare;
+    undefine h.lval;
+    undefine h.brsp;
+    undefine h.bval;
+  endalias;
+end;
+
 
 ruleset a: Line do
   alias h: ha[a] do
 
-  ruleset c: Cid do
-    rule "home accepts local read"
-      !h.busy & present(HOME, c) & !cache[HOME][c][a].acc
-      & (cache[HOME][c][a].pend = P_RDS | cache[HOME][c][a].pend = P_RDO | cache[HOME][c][a].pend = P_UPG)
-    ==>
-    begin
-      h.busy := true;
-      h.who := W_CACHE;
-      h.idx := c;
-      h.op := cache[HOME][c][a].pend;
-      h.ph := H_SNP_ISSUE;
-      h.brsp := BR_NONE;
-      cache[HOME][c][a].acc := true;
-    end;
+  rule "home accepts local read"
+    !h.busy & HOME_CACHE & !hcache[a].acc
+    & (hcache[a].pend = P_RDS | hcache[a].pend = P_RDO | hcache[a].pend = P_UPG)
+  ==>
+  begin
+    h.busy := true;
+    h.who := W_CACHE;
+    h.op := hcache[a].pend;
+    h.ph := H_SNP_ISSUE;
+    h.brsp := BR_NONE;
+    hcache[a].acc := true;
+  end;
 
-    rule "home accepts local writeback"
-      !h.busy & present(HOME, c) & !cache[HOME][c][a].acc & cache[HOME][c][a].pend = P_WB
-    ==>
-    begin
-      h.busy := true;
-      h.who := W_CACHE;
-      h.idx := c;
-      h.op := P_WB;
-      h.ph := H_WBGO;
-      cache[HOME][c][a].acc := true;
-      cache[HOME][c][a].wbgo := true;
-    end;
+  rule "home accepts local writeback"
+    !h.busy & HOME_CACHE & !hcache[a].acc & hcache[a].pend = P_WB
+  ==>
+  begin
+    h.busy := true;
+    h.who := W_CACHE;
+    h.op := P_WB;
+    h.ph := H_WBGO;
+    hcache[a].acc := true;
+    hcache[a].wbgo := true;
   end;
 
   ruleset i: InIdx do
-    rule "home accepts proxy read"
-      !h.busy & inb[i].st = I_PROXY & inb[i].line = a & !inb[i].acc
+    -- Acceptance and the self-snoop are one step because nothing between them can read
+    -- or change what either touches. Likewise the grant follows the bridge's answer at once.
+    rule "home accepts proxy read and snoops"
+      !h.busy & inb[i].st = I_PROXY & inb[i].line = a
     ==>
     begin
       h.busy := true;
       h.who := W_IN;
       h.idx := i;
       h.op := inb[i].op;
-      h.ph := H_SNP_ISSUE;
       h.brsp := BR_NONE;
-      inb[i].acc := true;
+      ha_snoop_local(a, true, (h.op = P_RDS ? SNP_SHARED : SNP_INV));
+      inb[i].st := I_SNOOP;
+      inb[i].ss := SS_LOOKUP;
+      clear_fanout(inb[i].fan);
+      h.ph := H_SNP_WAIT;
     end;
 
     rule "home accepts bridge writeback"
@@ -1024,61 +1151,13 @@ ruleset a: Line do
   begin
     f := 0;
     while xsnp[f].st != X_FREE do f := f + 1; end;
-    ha_snoop_local(a, true, h.idx, (h.op = P_RDS ? SNP_SHARED : SNP_INV));
+    ha_snoop_local(a, false, (h.op = P_RDS ? SNP_SHARED : SNP_INV));
     clear_fanout(xsnp[f].fan);
     xsnp[f].fan.op := (h.op = P_RDS ? SNP_SHARED : SNP_INV);
     xsnp[f].st := X_CHECK;
     xsnp[f].line := a;
+    xsnp[f].pin := false;
     h.ph := H_SNP_WAIT;
-  end;
-
-  rule "home snoops for proxy read"
-    h.busy & h.ph = H_SNP_ISSUE & h.who = W_IN
-  ==>
-  begin
-    ha_snoop_local(a, false, 0, (h.op = P_RDS ? SNP_SHARED : SNP_INV));
-    assert inb[h.idx].st = I_PROXY "self-snoop without proxy request";
-    inb[h.idx].st := I_SNOOP;
-    inb[h.idx].ss := SS_LOOKUP;
-    h.ph := H_SNP_WAIT;
-  end;
-
-  rule "home grants"
-    h.busy & h.ph = H_SNP_WAIT & h.brsp != BR_NONE
-  ==>
-  var v: Val; g: Moesi;
-  begin
-    assert !(h.ldirty & h.brsp = BR_DATA) "dirty data from two sockets";
-    if h.ldirty then
-      v := h.lval;
-      mem[a] := v;
-    elsif h.brsp = BR_DATA then
-      v := h.bval;
-      mem[a] := v;
-    else
-      v := mem[a];
-    end;
-    if h.op = P_RDS then
-      g := ((!h.lshare & h.brsp = BR_I) ? C_E : C_S);
-    else
-      g := C_M;
-    end;
-    if h.who = W_CACHE then
-      cache[HOME][h.idx][a].gnt := true;
-      cache[HOME][h.idx][a].gst := g;
-      cache[HOME][h.idx][a].gval := v;
-    else
-      assert inb[h.idx].st = I_GRANT_WAIT "grant to an inbound entry in the wrong state";
-      inb[h.idx].st := I_GRANTED;
-      inb[h.idx].gst := g;
-      inb[h.idx].gval := v;
-    end;
-    h.ph := H_GRANTED;
-    undefine h.ldirty;
-    undefine h.lshare;
-    undefine h.lval;
-    undefine h.brsp;
-    undefine h.bval;
   end;
 
   endalias;
@@ -1103,12 +1182,12 @@ end;
 
 procedure home_snoop_response(s: Remote; m: Msg);
 begin
-  if m.dstsp = T_IN & m.dstidx <= IN_ENTRIES-1 then
-    if inb[m.dstidx].st != I_SNOOP | inb[m.dstidx].ss != SS_FANOUT
-       | inb[m.dstidx].line != m.line then
+  if m.dstsp = T_IN then
+    if inb[m.dstin].st != I_SNOOP | inb[m.dstin].ss != SS_FANOUT
+       | inb[m.dstin].line != m.line then
       error "snoop response for an inbound entry in the wrong state";
     end;
-    fanout_response(inb[m.dstidx].fan, s, m);
+    fanout_response(inb[m.dstin].fan, s, m);
   elsif m.dstsp = T_SNP & m.dstidx <= XSNP_ENTRIES-1 then
     if xsnp[m.dstidx].st != X_FANOUT | xsnp[m.dstidx].line != m.line then
       error "snoop response for a foreign snoop in the wrong state";
@@ -1126,22 +1205,26 @@ end;
 
 ruleset s: Remote do
 
-  rule "home receives request"
-    pending(s, TO_HOME, VC_REQ)
+  rule "request without an inbound entry"
+    pending(s, TO_HOME, VC_REQ) & forall i: InIdx do inb[i].st != I_FREE end
   ==>
-  var m: Msg; i: InIdx;
+  begin
+    error "request without an inbound entry";
+  end;
+
+  -- Any free entry may take the request, so that the entries stay interchangeable.
+  ruleset i: InIdx do
+  rule "home receives request"
+    pending(s, TO_HOME, VC_REQ) & inb[i].st = I_FREE
+  ==>
+  var m: Msg;
   begin
     m := head(s, TO_HOME, VC_REQ);
     pop(s, TO_HOME, VC_REQ);
-    if !exists j: InIdx do inb[j].st = I_FREE end then
-      error "request without an inbound entry";
-    end;
-    i := 0;
-    while inb[i].st != I_FREE do i := i + 1; end;
     inb[i].line := m.line;
     inb[i].src := s;
     inb[i].otag := m.srcidx;
-    inb[i].acc := false;
+    inb[i].pin := false;
     if m.op = L_RD_SHARED then
       inb[i].op := P_RDS;
     elsif m.op = L_RD_OWN then
@@ -1158,6 +1241,7 @@ ruleset s: Remote do
     else
       inb[i].st := I_PROXY;
     end;
+  end;
   end;
 
   rule "home receives response"
@@ -1181,14 +1265,14 @@ ruleset s: Remote do
     elsif m.op = L_SNP_I | m.op = L_SNP_S then
       home_snoop_response(s, m);
     elsif m.op = L_WB_CANCEL then
-      if m.dstsp != T_IN | m.dstidx > IN_ENTRIES-1 then
+      if m.dstsp != T_IN then
         error "WB_CANCEL to a context that does not exist";
       end;
-      if inb[m.dstidx].st != I_WB_PULL | inb[m.dstidx].src != s then
+      if inb[m.dstin].st != I_WB_PULL | inb[m.dstin].src != s then
         error "WB_CANCEL for an inbound entry in the wrong state";
       end;
-      inb[m.dstidx].wbdata := false;
-      inb[m.dstidx].st := I_WB_WRITE;
+      inb[m.dstin].wbdata := false;
+      inb[m.dstin].st := I_WB_WRITE;
     else
       error "unexpected response at the home bridge";
     end;
@@ -1204,15 +1288,15 @@ ruleset s: Remote do
     if m.op = L_DATA_SNP then
       home_snoop_response(s, m);
     elsif m.op = L_DATA_WB then
-      if m.dstsp != T_IN | m.dstidx > IN_ENTRIES-1 then
+      if m.dstsp != T_IN then
         error "writeback data to a context that does not exist";
       end;
-      if inb[m.dstidx].st != I_WB_PULL | inb[m.dstidx].src != s then
+      if inb[m.dstin].st != I_WB_PULL | inb[m.dstin].src != s then
         error "writeback data for an inbound entry in the wrong state";
       end;
-      inb[m.dstidx].wbdata := true;
-      inb[m.dstidx].gval := m.val;
-      inb[m.dstidx].st := I_WB_WRITE;
+      inb[m.dstin].wbdata := true;
+      inb[m.dstin].gval := m.val;
+      inb[m.dstin].st := I_WB_WRITE;
     else
       error "unexpected data at the home bridge";
     end;
@@ -1234,7 +1318,7 @@ ruleset s: Remote do
       inb[i].st = I_SNOOP & inb[i].ss = SS_FANOUT & inb[i].fan.tosend[s] & snp_credit(s)
     ==>
     begin
-      send_snoop(s, inb[i].fan, inb[i].line, ctx(T_IN, i));
+      send_snoop(s, inb[i].fan, inb[i].line, in_ctx(i));
     end;
   end;
 
@@ -1278,20 +1362,41 @@ ruleset i: InIdx do
       end;
     end;
     undefine n.rank;
-    n.acc := false;
     n.st := (n.op = P_WB ? I_WB_CHECK : I_PROXY);
+  end;
+
+  -- A self-snoop whose own line is being evicted takes the eviction's data once the
+  -- back-invalidation is done, and the eviction entry frees without a writeback. The
+  -- eviction would otherwise wait for the home agent's lock that this request holds.
+  rule "self-snoop takes eviction data"
+    n.st = I_SNOOP & n.ss = SS_LOOKUP
+    & exists v: EvIdx do evict[v].st = E_WB & evict[v].line = n.line end
+  ==>
+  begin
+    for v: EvIdx do
+      if evict[v].st = E_WB & evict[v].line = n.line then
+        if !evict[v].taken then
+          n.fan.dirty := true;
+          n.fan.val := evict[v].fan.val;
+        end;
+        clear_ev(v);
+      end;
+    end;
   end;
 
   -- A miss needs an unpinned way, and a valid victim also needs an eviction entry.
   rule "self-snoop lookup"
     n.st = I_SNOOP & n.ss = SS_LOOKUP
+    & !(exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = n.line end)
     & (filter_hit(n.line)
        | (!way_pinned() & (!fvalid | exists v: EvIdx do evict[v].st = E_FREE end)))
   ==>
-  var v: EvIdx;
+  var v: EvIdx; dirty: boolean; data: Val;
   begin
+    dirty := n.fan.dirty;
+    if dirty then data := n.fan.val; end;
     if filter_hit(n.line) then
-      set_pin(pin_in[i], n.line);
+      n.pin := true;
       plan_fanout(n.fan, (n.op = P_RDS ? SNP_SHARED : SNP_INV), n.op = P_RDS);
     else
       if fvalid then
@@ -1299,13 +1404,12 @@ ruleset i: InIdx do
         while evict[v].st != E_FREE do v := v + 1; end;
         -- An inbound entry whose lookup or owner check has not yet run can match the
         -- victim, and waits or parks on the reservation. Only pinned contexts are checked.
-        assert !(exists j: InIdx do pin_in[j].valid & inb[j].line = ftag end)
+        assert !(exists j: InIdx do inb[j].st != I_FREE & inb[j].pin & inb[j].line = ftag end)
              & !(exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line = ftag end)
-             & !(exists f: XsIdx do pin_xs[f].valid & xsnp[f].line = ftag end)
+             & !(exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].pin & xsnp[f].line = ftag end)
              "eviction victim matches a pinned line";
         evict[v].st := E_FANOUT;
         evict[v].line := ftag;
-        evict[v].acc := false;
         evict[v].taken := false;
         clear_fanout(evict[v].fan);
         evict[v].fan.op := SNP_INV;
@@ -1313,8 +1417,12 @@ ruleset i: InIdx do
           if fpres[s] then evict[v].fan.tosend[s] := true; end;
         end;
       end;
-      set_pin(pin_in[i], n.line);
+      n.pin := true;
       clear_fanout(n.fan);
+    end;
+    if dirty then
+      n.fan.dirty := true;
+      n.fan.val := data;
     end;
     n.ss := SS_FANOUT;
   end;
@@ -1330,7 +1438,7 @@ ruleset i: InIdx do
     undefine n.fan.val;
     undefine n.fan.op;
     undefine n.ss;
-    n.st := I_GRANT_WAIT;
+    ha_grant(n.line);
   end;
 
   -- The CompAck table entry is taken in the cycle that the grant leaves, because the
@@ -1340,7 +1448,7 @@ ruleset i: InIdx do
   ==>
   var m: Msg; k: AckIdx;
   begin
-    m := msg(L_DATA_GRANT, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag));
+    m := msg(L_DATA_GRANT, n.line, in_ctx(i), ctx(T_OUT, n.otag));
     m.state := n.gst;
     m.val := n.gval;
     send(n.src, TO_REMOTE, VC_DAT, m);
@@ -1349,11 +1457,9 @@ ruleset i: InIdx do
     ackt[k].st := A_WAIT;
     ackt[k].line := n.line;
     ackt[k].src := n.src;
-    ackt[k].gst := n.gst;
+    ackt[k].owner := (n.gst = C_E | n.gst = C_M);
     ackt[k].left := n.fan.left;
-    assert pin_in[i].valid "grant without a pinned way";
-    pin_ack[k] := pin_in[i];
-    clear_pin(pin_in[i]);
+    assert n.pin "grant without a pinned way";
     clear_in(i);
   end;
 
@@ -1366,10 +1472,10 @@ ruleset i: InIdx do
        | (exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = n.line end) then
       in_park(i);
     elsif filter_hit(n.line) & fown_valid & fown = n.src then
-      set_pin(pin_in[i], n.line);
+      n.pin := true;
       n.st := I_WB_REQ;
     else
-      send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+      send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, in_ctx(i), ctx(T_OUT, n.otag)));
       clear_in(i);
     end;
   end;
@@ -1378,7 +1484,7 @@ ruleset i: InIdx do
     n.st = I_WB_GO
   ==>
   begin
-    send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_PULL, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+    send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_PULL, n.line, in_ctx(i), ctx(T_OUT, n.otag)));
     n.st := I_WB_PULL;
   end;
 
@@ -1392,8 +1498,7 @@ ruleset i: InIdx do
     clear_ha(n.line);
     undefine n.gval;
     if !n.wbdata then
-      clear_pin(pin_in[i]);
-      send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+      send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, in_ctx(i), ctx(T_OUT, n.otag)));
       clear_in(i);
     else
       undefine n.wbdata;
@@ -1408,10 +1513,9 @@ ruleset i: InIdx do
     if fvalid & ftag = n.line then
       left := fpres;
       left[n.src] := false;
-      filter_write(n.line, left, false, n.src);
+      filter_write(n.line, left);
     end;
-    clear_pin(pin_in[i]);
-    send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, ctx(T_IN, i), ctx(T_OUT, n.otag)));
+    send(n.src, TO_REMOTE, VC_RSP, msg(L_WB_COMP, n.line, in_ctx(i), ctx(T_OUT, n.otag)));
     clear_in(i);
   end;
 
@@ -1427,8 +1531,11 @@ ruleset k: AckIdx do
   begin
     left := ackt[k].left;
     left[ackt[k].src] := true;
-    filter_write(ackt[k].line, left, ackt[k].gst = C_E | ackt[k].gst = C_M, ackt[k].src);
-    clear_pin(pin_ack[k]);
+    filter_write(ackt[k].line, left);
+    if ackt[k].owner then
+      fown_valid := true;
+      fown := ackt[k].src;
+    end;
     assert ha[ackt[k].line].busy & ha[ackt[k].line].ph = H_GRANTED & ha[ackt[k].line].who = W_IN
            "CompAck without a home transaction";
     clear_ha(ackt[k].line);
@@ -1448,18 +1555,19 @@ ruleset f: XsIdx do
     if exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = x.line end then
       x.st := X_EVWAIT;
     elsif filter_hit(x.line) then
-      set_pin(pin_xs[f], x.line);
       if x.fan.op = SNP_SHARED & !fown_valid then
         ha[x.line].brsp := BR_S;
-        clear_pin(pin_xs[f]);
+        ha_grant(x.line);
         clear_xs(f);
       else
+        x.pin := true;
         op := x.fan.op;
         plan_fanout(x.fan, op, op = SNP_SHARED);
         x.st := X_FANOUT;
       end;
     else
       ha[x.line].brsp := BR_I;
+      ha_grant(x.line);
       clear_xs(f);
     end;
   end;
@@ -1470,10 +1578,10 @@ ruleset f: XsIdx do
     x.st = X_FANOUT & fanout_done(x.fan)
   ==>
   begin
-    filter_write(x.line, x.fan.left, false, 1);
-    clear_pin(pin_xs[f]);
+    filter_write(x.line, x.fan.left);
     ha[x.line].brsp := bridge_answer(x.fan);
     if x.fan.dirty then ha[x.line].bval := x.fan.val; end;
+    ha_grant(x.line);
     clear_xs(f);
   end;
 
@@ -1490,6 +1598,7 @@ ruleset f: XsIdx do
         evict[v].taken := true;
       end;
     end;
+    ha_grant(x.line);
     clear_xs(f);
   end;
 
@@ -1513,23 +1622,28 @@ end;
 -- DRAIN
 -- Once draining, a state with open work and no enabled rule is reported by the
 -- deadlock check. The drained state keeps one enabled rule so that it is not.
+function idle_line(x: CacheLine): boolean;
+begin
+  return x.pend = P_NONE & !x.gnt;
+end;
+
 function idle(): boolean;
 begin
-  return (forall s: Sock do forall c: Cid do forall a: Line do
-            cache[s][c][a].pend = P_NONE & !cache[s][c][a].gnt end end end)
+  return (forall a: Line do idle_line(hcache[a]) end)
+       & (forall s: Remote do forall c: Cid do forall a: Line do idle_line(cache[s][c][a]) end end end)
        & (forall s: Remote do forall e: OutIdx do outb[s][e].st = O_FREE end end)
        & (forall s: Remote do rsnp[s].st = R_FREE end)
-       & (forall q: ChanId do qcount[q] = 0 end)
+       & (forall s: Remote do forall d: Dir do forall v: Vc do chan[s][d][v].count = 0 end end end)
        & (forall i: InIdx do inb[i].st = I_FREE end)
        & (forall k: AckIdx do ackt[k].st = A_FREE end)
        & (forall f: XsIdx do xsnp[f].st = X_FREE end)
        & (forall v: EvIdx do evict[v].st = E_FREE end)
-       & (forall a: Line do !ha[a].busy end)
-       & !way_pinned();
+       & (forall a: Line do !ha[a].busy end);
 end;
 
+-- Draining from an idle state checks nothing, so it starts only with work open.
 rule "start draining"
-  !draining
+  !draining & !idle()
 ==>
 begin
   draining := true;
@@ -1542,30 +1656,44 @@ begin
 end;
 
 -- INVARIANTS
+function valid_copies(a: Line): 0..REMOTES * CACHES + 1;
+var n: 0..REMOTES * CACHES + 1;
+begin
+  n := (valid_st(hcache[a].st) ? 1 : 0);
+  for s: Remote do for c: Cid do
+    if valid_st(cache[s][c][a].st) then n := n + 1; end;
+  end; end;
+  return n;
+end;
+
+function copies_in(a: Line; st1: Moesi; st2: Moesi): 0..REMOTES * CACHES + 1;
+var n: 0..REMOTES * CACHES + 1;
+begin
+  n := ((hcache[a].st = st1 | hcache[a].st = st2) ? 1 : 0);
+  for s: Remote do for c: Cid do
+    if cache[s][c][a].st = st1 | cache[s][c][a].st = st2 then n := n + 1; end;
+  end; end;
+  return n;
+end;
+
 invariant "one writer or many readers"
   forall a: Line do
-    forall s1: Sock do forall c1: Cid do
-      (cache[s1][c1][a].st = C_M | cache[s1][c1][a].st = C_E)
-      -> forall s2: Sock do forall c2: Cid do
-           (s1 = s2 & c1 = c2) | cache[s2][c2][a].st = C_I
-         end end
-    end end
+    copies_in(a, C_M, C_E) = 0 | valid_copies(a) = 1
   end;
 
+-- with the invariant above, no other copy of an O line is in M or E
 invariant "one owned copy"
   forall a: Line do
-    forall s1: Sock do forall c1: Cid do
-      cache[s1][c1][a].st = C_O
-      -> forall s2: Sock do forall c2: Cid do
-           (s1 = s2 & c1 = c2) | cache[s2][c2][a].st = C_I | cache[s2][c2][a].st = C_S
-         end end
-    end end
+    copies_in(a, C_O, C_O) <= 1
   end;
 
 invariant "every copy holds the last written value"
-  forall a: Line do forall s: Sock do forall c: Cid do
-    cache[s][c][a].st != C_I -> cache[s][c][a].val = lastw[a]
-  end end end;
+  forall a: Line do
+    (hcache[a].st != C_I -> hcache[a].val)
+    & forall s: Remote do forall c: Cid do
+        cache[s][c][a].st != C_I -> cache[s][c][a].val
+      end end
+  end;
 
 invariant "owner socket holds the line in at most one cache"
   forall a: Line do
@@ -1577,7 +1705,7 @@ invariant "owner socket holds the line in at most one cache"
 
 invariant "filter records every remote copy"
   forall a: Line do
-    (exists s: Remote do exists c: Cid do cache[s][c][a].st != C_I end end & quiet(a))
+    quiet(a)
     -> forall s: Remote do forall c: Cid do
          cache[s][c][a].st != C_I -> (fvalid & ftag = a & fpres[s])
        end end
@@ -1590,3 +1718,23 @@ invariant "filter owner holds the only remote copies"
          t = fown | cache[t][c][a].st = C_I
        end end
   end;
+
+-- COVERS
+-- A configuration that sets the constant fails unless it reaches the case.
+cover "foreign snoop meets an eviction holding data"
+  !COVER_EVICT_SNOOP
+  | exists f: XsIdx do exists v: EvIdx do
+      xsnp[f].st = X_EVWAIT & evict[v].st = E_WB & evict[v].line = xsnp[f].line
+    end end;
+
+-- Self-snoop waiting for the only eviction entry, whose writeback waits for the victim
+-- line that the home agent holds for a local RdOwn and its foreign snoop.
+cover "DR-7 case"
+  !COVER_DR7
+  | exists i: InIdx do exists v: EvIdx do exists f: XsIdx do
+      inb[i].st = I_SNOOP & inb[i].ss = SS_LOOKUP & !filter_hit(inb[i].line) & fvalid
+      & (forall w: EvIdx do evict[w].st != E_FREE end)
+      & evict[v].st = E_WB & evict[v].line != inb[i].line
+      & ha[evict[v].line].busy & ha[evict[v].line].who = W_CACHE & ha[evict[v].line].op = P_RDO
+      & xsnp[f].st != X_FREE & xsnp[f].line = evict[v].line
+    end end end;

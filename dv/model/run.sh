@@ -4,7 +4,8 @@ set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 SRC=$ROOT/dv/model
-OUT=$ROOT/build/model
+OUT=${MODEL_BUILD:-$ROOT/build/model}
+ONLY=${1:-}              # run the configurations whose name contains this text
 TIMEOUT=300              # seconds per configuration
 MEMORY_KB=4194304        # 4 GiB address space per verifier
 THREADS=2
@@ -16,10 +17,10 @@ command -v cc >/dev/null || { echo "FAIL cc not found"; exit 1; }
 # CONFIGURATIONS
 # name: constant=value pairs applied to the committed source
 PROTOCOL=(
-  "duo-1addr    SOCKETS=2 LINES=1 HOME_CACHES=1 FIRST_CACHES=2 OUT_ENTRIES=2 IN_ENTRIES=1 REQ_CREDITS=1 UPGRADES=true HOME_WRITEBACKS=true HOME_LINES=1"
-  "duo-2addr    SOCKETS=2 LINES=2 HOME_CACHES=0 FIRST_CACHES=1 OUT_ENTRIES=1 IN_ENTRIES=1 REQ_CREDITS=1 UPGRADES=false HOME_WRITEBACKS=false HOME_LINES=1"
-  "quad-1addr   SOCKETS=4 LINES=1 HOME_CACHES=0 FIRST_CACHES=1 OTHER_CACHES=1 LAST_CACHES=0 OUT_ENTRIES=1 IN_ENTRIES=3 REQ_CREDITS=1 UPGRADES=false HOME_WRITEBACKS=false HOME_LINES=1"
-  "quad-2addr   SOCKETS=4 LINES=2 HOME_CACHES=0 FIRST_CACHES=1 OTHER_CACHES=1 LAST_CACHES=0 OUT_ENTRIES=1 IN_ENTRIES=3 REQ_CREDITS=1 UPGRADES=false HOME_WRITEBACKS=false HOME_LINES=1"
+  "duo-1addr    REMOTES=1 LINES=1 CACHES=2 HOME_CACHE=true OUT_ENTRIES=2 IN_ENTRIES=1 UPGRADES=true WRITEBACKS=true HOME_WRITEBACKS=true"
+  "duo-2addr    REMOTES=1 LINES=2 CACHES=1 HOME_CACHE=false OUT_ENTRIES=1 IN_ENTRIES=1 UPGRADES=false WRITEBACKS=true HOME_WRITEBACKS=false"
+  "quad-1addr   REMOTES=2 LINES=1 CACHES=1 HOME_CACHE=false OUT_ENTRIES=1 IN_ENTRIES=2 UPGRADES=false WRITEBACKS=true HOME_WRITEBACKS=false"
+  "quad-2addr   REMOTES=2 LINES=2 CACHES=1 HOME_CACHE=false OUT_ENTRIES=1 IN_ENTRIES=2 UPGRADES=false WRITEBACKS=false SILENT_EVICTS=false HOME_WRITEBACKS=false"
 )
 PIPELINE=(
   "inbound      INBOUND=true"
@@ -68,6 +69,8 @@ verify() {
     RESULT="timeout"
   elif [ $rc -eq 0 ] && grep -q "No error found" "$LOG.run" && [ "$STATES" != - ]; then
     RESULT="pass"
+  elif grep -q 'not hit' "$LOG.run"; then
+    RESULT="fail: $(grep -m1 'not hit' "$LOG.run" | sed 's/^[[:space:]]*//')"
   else
     RESULT="fail: $(grep -A2 'error trace for the error' "$LOG.run" | sed -n 3p | sed 's/^[[:space:]]*//')"
     [ "$RESULT" = "fail: " ] && RESULT="fail (exit $rc)"
@@ -75,10 +78,13 @@ verify() {
 }
 
 status=0
+ran=0
 printf "%-10s %-30s %12s %9s  %s\n" model configuration states seconds result
 
 for line in "${PROTOCOL[@]}"; do
   read -r name pairs <<< "$line"
+  [[ $name == *"$ONLY"* ]] || continue
+  ran=$((ran + 1))
   configure "$SRC/protocol.m" "$OUT/protocol-$name.m" $pairs || { status=1; continue; }
   verify "$OUT/protocol-$name.m" "protocol-$name" stuck
   printf "%-10s %-30s %12s %9s  %s\n" protocol "$name" "$STATES" "$SECONDS_TAKEN" "$RESULT"
@@ -87,6 +93,8 @@ done
 
 for line in "${PIPELINE[@]}"; do
   read -r name pairs <<< "$line"
+  [[ $name == *"$ONLY"* ]] || continue
+  ran=$((ran + 1))
   configure "$SRC/pipeline.m" "$OUT/pipeline-$name.m" $pairs || { status=1; continue; }
   verify "$OUT/pipeline-$name.m" "pipeline-$name" stuttering
   printf "%-10s %-30s %12s %9s  %s\n" pipeline "$name" "$STATES" "$SECONDS_TAKEN" "$RESULT"
@@ -97,6 +105,8 @@ done
 for line in "${EXPECTED_FAIL[@]}"; do
   IFS='|' read -r head expect edit <<< "$line"
   read -r model name <<< "$head"
+  [[ $name == *"$ONLY"* ]] || continue
+  ran=$((ran + 1))
   sed "$edit" "$SRC/$model.m" > "$OUT/$model-$name.m"
   if cmp -s "$SRC/$model.m" "$OUT/$model-$name.m"; then
     printf "%-10s %-30s %12s %9s  %s\n" "$model" "$name" - - "edit did not apply"
@@ -112,4 +122,5 @@ for line in "${EXPECTED_FAIL[@]}"; do
   printf "%-10s %-30s %12s %9s  %s\n" "$model" "$name" "$STATES" "$SECONDS_TAKEN" "$RESULT"
 done
 
+[ "$ran" -gt 0 ] || { echo "FAIL no configuration matches '$ONLY'"; exit 1; }
 exit $status
