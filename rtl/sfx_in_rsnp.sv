@@ -199,7 +199,7 @@ module sfx_in_rsnp
     fab_snp_out.data.addr = entry_q[snoop_index].addr;
     fab_snp_out.data.self_snoop = 1'b0;
     fab_snp_out.data.req_node = NODE_BRIDGE;
-    fab_snp_out.data.req_txn = '{space: TAG_SNP, index: ENTRY_W'(snoop_index)};
+    fab_snp_out.data.req_txn = '0;
     fab_snp_out.data.home_node = NODE_BRIDGE;
     fab_snp_out.data.home_tag = HOME_TAG_W'({TAG_SNP, ENTRY_W'(snoop_index)});
   end

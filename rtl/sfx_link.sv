@@ -507,7 +507,9 @@ module sfx_link
   // ---------------------------------------------------------------------------
   // PHY OUTPUT
   // ---------------------------------------------------------------------------
-  assign tx_enable = enable && pm_tx_on;
+  // Nothing is chosen or numbered while the lanes are off, so no sequenced
+  // flit is lost to the output mask after reset or during an exit.
+  assign tx_enable = enable && pm_tx_on && lane_on;
 
   // The transmitter learns of the PHY's entry a cycle after phy_pm_ack, so
   // the flit already in its output register is masked here. The PHY carries

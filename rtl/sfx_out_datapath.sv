@@ -2,7 +2,9 @@
 module sfx_out_datapath
   import sfx_pkg::*;
   import sfx_out_pkg::*;
-(
+#(
+    parameter int SOCKETS = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -399,7 +401,7 @@ module sfx_out_datapath
   // Beat 0 is offered only once beat 1 is queued behind it, so the link can
   // send the two flits of a line back to back. Data for a dead link is
   // dropped at the head.
-  assign link_head_ok = link_ok(usable, socket_id, link_out_head.socket);
+  assign link_head_ok = link_ok(usable, socket_id, link_out_head.socket, SOCKETS);
   assign link_head_ready = link_dat.ready && link_dat.valid;
   assign link_dat.valid  = !link_out_empty && link_head_ok &&
       (link_out_head.beat || link_out_count >= OUT_COUNT_W'(2));

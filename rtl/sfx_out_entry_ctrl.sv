@@ -49,7 +49,6 @@ module sfx_out_entry_ctrl
     input logic       link_dat_done_snoop,
 
     // DRAIN
-    input logic                   isolated,
     input logic [OUT_ENTRIES-1:0] dead,        // home link not usable
     input logic [OUT_ENTRIES-1:0] snoop_dead,  // link of the snoop data not usable
     input logic [OUT_ENTRIES-1:0] link_hold,   // buffer read by the link data engine
@@ -117,16 +116,12 @@ module sfx_out_entry_ctrl
       end
 
       // LINK RESPONSES
-      // A read that the home refuses completes toward the requester as
-      // poisoned data with GRANT_ERR, so the requester still sends CompAck
-      // and its flow does not change; that CompAck is not passed on.
       if (link_rsp_valid && link_rsp_entry == index) begin
         case (link_rsp_op)
           LRSP_ERR_COMP: begin
             if (c.state == OS_RD_WAIT) begin
-              c.err      = 1'b1;
               c.home_txn = 1'b0;
-              c.state    = OS_RD_DELIVER;
+              c.state    = OS_RD_ERR_COMP;
             end else begin
               c.home_txn = 1'b0;
               c.state    = OS_DONE;
@@ -160,10 +155,7 @@ module sfx_out_entry_ctrl
         c.state = (c.state == OS_RD_COMP_ACK) ? OS_DONE : OS_WB_COMP_WAIT;
       end
       if (fab_rsp_pick_valid && fab_rsp_pick_entry == index) begin
-        if (isolated) begin
-          c.drop_data = 1'b1;
-          c.state     = OS_WB_DATA_WAIT;
-        end else if (dead[e]) begin
+        if (ctrl_q[e].state == OS_RD_ERR_COMP || dead[e]) begin
           c.state = OS_DONE;
         end else begin
           c.state = OS_WB_DATA_WAIT;
@@ -176,11 +168,17 @@ module sfx_out_entry_ctrl
       end
 
       // DRAIN
-      // Entries that wait on a dead link finish with an error. An entry whose
-      // buffer the link data engine is reading waits until the read is done.
+      // Entries that wait on a dead link finish with an error. A read not yet
+      // sent is a new request and gets ErrComp, a read already sent drains
+      // with poisoned data. An entry whose buffer the link data engine is
+      // reading waits until the read is done.
       if (dead[e] && !link_hold[e]) begin
         case (c.state)
-          OS_RD_ISSUE, OS_RD_WAIT: begin
+          OS_RD_ISSUE: begin
+            c.home_txn = 1'b0;
+            c.state    = OS_RD_ERR_COMP;
+          end
+          OS_RD_WAIT: begin
             c.err      = 1'b1;
             c.home_txn = 1'b0;
             c.state    = OS_RD_DELIVER;

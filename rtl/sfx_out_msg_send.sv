@@ -2,14 +2,15 @@
 module sfx_out_msg_send
   import sfx_pkg::*;
   import sfx_out_pkg::*;
-(
+#(
+    parameter int SOCKETS = 2
+) (
     input logic clk,
     input logic rst_n,
 
     input out_info_t                   info_q   [OUT_ENTRIES],
     input out_ctrl_t                   ctrl_q   [OUT_ENTRIES],
     input logic      [OUT_ENTRIES-1:0] dead,
-    input logic                        isolated,
     input socket_t                     socket_id,
     input logic      [  MAX_LINKS-1:0] usable,
 
@@ -58,7 +59,7 @@ module sfx_out_msg_send
           (ctrl_q[e].state == OS_RD_ISSUE || ctrl_q[e].state == OS_WB_ISSUE);
       want_link_rsp[e] = !dead[e] &&
           (ctrl_q[e].state == OS_RD_COMP_ACK || ctrl_q[e].state == OS_WB_CANCEL);
-      want_fab_rsp[e] = ctrl_q[e].state == OS_WB_GO;
+      want_fab_rsp[e] = ctrl_q[e].state == OS_WB_GO || ctrl_q[e].state == OS_RD_ERR_COMP;
     end
   end
 
@@ -103,22 +104,24 @@ module sfx_out_msg_send
   end
 
   // FABRIC RESPONSE
-  // An isolated bridge accepts a writeback and drops its data; a writeback to
-  // a dead link is refused with an error completion before any data moves.
+  // A writeback to a dead link or from an isolated bridge is refused before
+  // any data moves.
   always_comb begin
-    fab_rsp_msg      = '0;
-    fab_rsp_msg.op   = (dead[fab_rsp_pick_entry] && !isolated) ? FRSP_ERR_COMP : FRSP_WB_GO;
-    fab_rsp_msg.dst  = info_q[fab_rsp_pick_entry].src;
-    fab_rsp_msg.src  = NODE_BRIDGE;
-    fab_rsp_msg.tag  = info_q[fab_rsp_pick_entry].txn;
+    fab_rsp_msg = '0;
+    fab_rsp_msg.op = (dead[fab_rsp_pick_entry] ||
+                      ctrl_q[fab_rsp_pick_entry].state == OS_RD_ERR_COMP) ?
+        FRSP_ERR_COMP : FRSP_WB_GO;
+    fab_rsp_msg.dst = info_q[fab_rsp_pick_entry].src;
+    fab_rsp_msg.src = NODE_BRIDGE;
+    fab_rsp_msg.tag = info_q[fab_rsp_pick_entry].txn;
     fab_rsp_msg.addr = info_q[fab_rsp_pick_entry].addr;
   end
 
   // OUTPUT QUEUES
   // A queued link message whose link has died is dropped at the head, so
   // nothing is offered to a link that is not usable.
-  assign link_req_head_ok = link_ok(usable, socket_id, link_req_head.socket);
-  assign link_rsp_head_ok = link_ok(usable, socket_id, link_rsp_head.socket);
+  assign link_req_head_ok = link_ok(usable, socket_id, link_req_head.socket, SOCKETS);
+  assign link_rsp_head_ok = link_ok(usable, socket_id, link_rsp_head.socket, SOCKETS);
 
   sfx_fabric_fifo #(
       .T    (link_msg_t),

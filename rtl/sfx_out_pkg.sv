@@ -22,7 +22,8 @@ package sfx_out_pkg;
     OS_WB_SEND      = 4'd11,  // pulled, data flits pending
     OS_WB_CANCEL    = 4'd12,  // pulled after a snoop took the data, cancel pending
     OS_WB_COMP_WAIT = 4'd13,  // waiting for the writeback completion
-    OS_DONE         = 4'd14   // waiting for the retire port
+    OS_DONE         = 4'd14,  // waiting for the retire port
+    OS_RD_ERR_COMP  = 4'd15   // ErrComp to the requester pending
   } out_state_e;
 
   // fields written only at allocation
@@ -81,13 +82,15 @@ package sfx_out_pkg;
     return '0;
   endfunction
 
-  // Link l connects to socket (socket_id + 1 + l) mod 4; the unused upper
-  // bits of usable are zero in builds with fewer links.
+  // Link l connects to socket (socket_id + 1 + l) mod sockets. The
+  // difference must wrap at the build's socket count, because modulo 4 a duo
+  // socket 1 would look for socket 0 on link 2. The own socket maps past the
+  // last link and is never usable.
   function automatic logic link_ok(logic [MAX_LINKS-1:0] usable, socket_t socket_id,
-                                   socket_t socket);
+                                   socket_t socket, int sockets);
     socket_t link;
-    link = socket - socket_id - 1'b1;
-    if (link == socket_t'(MAX_LINKS)) return 1'b0;
+    link = (socket - socket_id - 1'b1) & socket_t'(sockets - 1);
+    if (link >= socket_t'(sockets - 1)) return 1'b0;
     return usable[link];
   endfunction
 

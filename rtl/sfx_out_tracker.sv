@@ -169,8 +169,10 @@ module sfx_out_tracker
       entry_free[e] = ctrl_q[e].state == OS_FREE;
       entry_active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
       entry_next_valid[e] = ctrl_q[e].next_valid;
-      dead[e] = !entry_free[e] && (cfg.isolated || !link_ok(usable, cfg.socket_id, info_q[e].home));
-      snoop_dead[e] = cfg.isolated || !link_ok(usable, cfg.socket_id, ctrl_q[e].snoop_socket);
+      dead[e] = !entry_free[e] &&
+          (cfg.isolated || !link_ok(usable, cfg.socket_id, info_q[e].home, SOCKETS));
+      snoop_dead[e] = cfg.isolated ||
+          !link_ok(usable, cfg.socket_id, ctrl_q[e].snoop_socket, SOCKETS);
     end
   end
 
@@ -359,7 +361,6 @@ module sfx_out_tracker
       .link_dat_done_valid(link_dat_done_valid),
       .link_dat_done_entry(link_dat_done_entry),
       .link_dat_done_snoop(link_dat_done_snoop),
-      .isolated           (cfg.isolated),
       .dead               (dead),
       .snoop_dead         (snoop_dead),
       .link_hold          (link_hold),
@@ -371,13 +372,14 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // SENDS AND DATA
   // ---------------------------------------------------------------------------
-  sfx_out_msg_send u_send (
+  sfx_out_msg_send #(
+      .SOCKETS(SOCKETS)
+  ) u_send (
       .clk                (clk),
       .rst_n              (rst_n),
       .info_q             (info_q),
       .ctrl_q             (ctrl_q),
       .dead               (dead),
-      .isolated           (cfg.isolated),
       .socket_id          (cfg.socket_id),
       .usable             (usable),
       .link_req_pick_valid(link_req_pick_valid),
@@ -391,7 +393,9 @@ module sfx_out_tracker
       .fab_rsp_out        (fab_rsp_out)
   );
 
-  sfx_out_datapath u_datapath (
+  sfx_out_datapath #(
+      .SOCKETS(SOCKETS)
+  ) u_datapath (
       .clk                (clk),
       .rst_n              (rst_n),
       .info_q             (info_q),

@@ -3,8 +3,9 @@ module tb_out_tracker;
   import sfx_pkg::*;
   import tb_out_tracker_pkg::*;
 
-  localparam int SOCKET_ID = 0;
-  localparam socket_t HOME = 2'd1;
+  // Own socket and the home of the remote blocks, +socket=1 swaps them.
+  socket_t own_socket = 2'd0;
+  socket_t home_socket = 2'd1;
   localparam int MAX_TXN = 256;
 
   // ---------------------------------------------------------------------------
@@ -309,10 +310,15 @@ module tb_out_tracker;
   // ---------------------------------------------------------------------------
   // CONFIGURATION
   // ---------------------------------------------------------------------------
-  // Blocks 0 to 3 are homed on socket 1, blocks 4 to 7 locally, the rest
-  // are unmapped.
+  // Blocks 0 to 3 are homed on the other socket, blocks 4 to 7 locally,
+  // the rest are unmapped.
   initial begin
-    cfg.socket_id         = socket_t'(SOCKET_ID);
+    int socket;
+    if ($value$plusargs("socket=%d", socket)) begin
+      own_socket  = socket_t'(socket);
+      home_socket = socket_t'(1 - socket);
+    end
+    cfg.socket_id         = own_socket;
     cfg.rotate_quantum    = 16'd64;
     cfg.replay_limit      = 8'd8;
     cfg.bi_pack_timeout   = 8'd16;
@@ -323,8 +329,8 @@ module tb_out_tracker;
     cfg.group_force_on    = '0;
     cfg.isolated          = 1'b0;
     for (int r = 0; r < ADDR_RANGES; r++) cfg.addr_map[r] = '0;
-    cfg.addr_map[0] = '{valid: 1'b1, home: HOME, base: 28'd0, limit: 28'd3};
-    cfg.addr_map[1] = '{valid: 1'b1, home: socket_t'(SOCKET_ID), base: 28'd4, limit: 28'd7};
+    cfg.addr_map[0] = '{valid: 1'b1, home: home_socket, base: 28'd0, limit: 28'd3};
+    cfg.addr_map[1] = '{valid: 1'b1, home: own_socket, base: 28'd4, limit: 28'd7};
   end
 
   function automatic line_addr_t block_line(int block, int index);
@@ -421,6 +427,7 @@ module tb_out_tracker;
   int wbs_done = 0;
   int port_errors = 0;
   int poisoned = 0;
+  int home_errors = 0;  // reads the home refused, completed with ErrComp
   int cancels = 0;
   int stale_cancels = 0;
 
@@ -454,9 +461,10 @@ module tb_out_tracker;
     l = lines[x.addr];
     foreach (l.queue[i]) begin
       if (l.queue[i] == x) break;
-      // after a link death a writeback that has not had WbGo is refused with
-      // ErrComp, which may reach its agent after later responses
-      if (!l.queue[i].ended && !(dead && l.queue[i].op == FREQ_WB && !l.queue[i].wb_go)) begin
+      // after a link death a request not yet sent is refused with ErrComp,
+      // which may reach its agent after later responses
+      if (!l.queue[i].ended &&
+          !((dead || isolated_mode) && !l.queue[i].link_issued && !l.queue[i].wb_go)) begin
         fail($sformatf(
              "line %h: txn %0d started (%s) while earlier txn %0d is not finished",
              x.addr,
@@ -537,8 +545,14 @@ module tb_out_tracker;
     x = line_front(addr);
     last_x = null;
     allowed = '0;
-    if (x == null || x.op != FREQ_WB) allowed[SRCH_NONE] = 1'b1;
-    else allowed = writeback_expect(x, c);
+    if (x == null || x.op != FREQ_WB) begin
+      allowed[SRCH_NONE] = 1'b1;
+      // A read refused with ErrComp retires when the ErrComp is queued, so a
+      // writeback behind it may wait for its WbGo before the ErrComp leaves.
+      if (x != null && (isolated_mode || dead) && !x.link_issued) allowed[SRCH_BUSY] = 1'b1;
+    end else begin
+      allowed = writeback_expect(x, c);
+    end
     if (lines.exists(addr) && lines[addr].last_writeback != null) begin
       last = lines[addr].last_writeback;
       if (last.comp_cycle >= c) begin
@@ -767,7 +781,7 @@ module tb_out_tracker;
     x = outstanding[r*MAX_TXN+int'(req.txn)];
     if (x.port_error)
       fail($sformatf("txn %0d to a local or unmapped line reached the tracker", x.id));
-    if (x.addr != req.addr || x.op != req.op || home != HOME) begin
+    if (x.addr != req.addr || x.op != req.op || home != home_socket) begin
       fail($sformatf("txn %0d arrived with wrong fields", x.id));
     end
     if (x.arrived) fail($sformatf("txn %0d arrived twice", x.id));
@@ -799,8 +813,14 @@ module tb_out_tracker;
           if (x.arrived) fail("error completion after arrival");
           port_errors++;
           finish_txn(x);
-        end else if (x.op == FREQ_WB && dead && !x.wb_go) begin
+        end else if ((isolated_mode || dead) && !x.link_issued && !x.wb_go) begin
+          // a request not yet sent over a dead link, or any request of an
+          // isolated bridge
           activate(x, "ErrComp");
+          end_txn(x);
+          finish_txn(x);
+        end else if (x.op != FREQ_WB && x.home_error) begin
+          home_errors++;
           end_txn(x);
           finish_txn(x);
         end else begin
@@ -872,10 +892,10 @@ module tb_out_tracker;
     last_data_cycle[x.requester] = cycle;
 
     if (dat.poison) begin
-      // error completion: isolated, dead link, home error or poisoned grant
+      // error data: a read drained by a dead link or a poisoned grant
       if (dat.state != GRANT_ERR || dat.data != '0)
         fail($sformatf("txn %0d: malformed error data", x.id));
-      if (!(isolated_mode || dead || x.home_error || x.home_poison)) begin
+      if (!(dead || x.home_poison)) begin
         fail($sformatf("txn %0d: unexpected poisoned data", x.id));
       end
       if (!x.link_issued) activate(x, "error data");
@@ -1025,7 +1045,7 @@ module tb_out_tracker;
     txn_c x;
     int   entry;
     if (dead) return;
-    if (m.vc != VC_REQ || m.socket != HOME || m.src_tag.space != TAG_OUT) begin
+    if (m.vc != VC_REQ || m.socket != home_socket || m.src_tag.space != TAG_OUT) begin
       fail("malformed link request");
       return;
     end
@@ -1088,7 +1108,7 @@ module tb_out_tracker;
       item = new();
       item.due = due;
       item.msg = '0;
-      item.msg.socket = HOME;
+      item.msg.socket = home_socket;
       item.msg.vc = VC_RSP;
       item.msg.op = LRSP_ERR_COMP;
       item.msg.addr = x.addr;
@@ -1107,7 +1127,7 @@ module tb_out_tracker;
         item.due = due;
         x.data[b] = make_beat(x.addr, x.id, b);
         item.dat = '{
-            socket: HOME,
+            socket: home_socket,
             tag: {TAG_OUT, 6'(x.entry)},
             beat: 1'(b),
             meta: 2'(grant),
@@ -1124,7 +1144,7 @@ module tb_out_tracker;
     item = new();
     item.due = cycle + rand_range(lat_min, lat_max);
     item.msg = '0;
-    item.msg.socket = HOME;
+    item.msg.socket = home_socket;
     item.msg.vc = VC_RSP;
     item.msg.addr = x.addr;
     item.msg.dst_tag = {TAG_OUT, 6'(x.entry)};
@@ -1149,7 +1169,7 @@ module tb_out_tracker;
     item = new();
     item.due = cycle + rand_range(lat_min / 2, lat_max / 2);
     item.msg = '0;
-    item.msg.socket = HOME;
+    item.msg.socket = home_socket;
     item.msg.vc = VC_RSP;
     item.msg.op = LRSP_WB_COMP;
     item.msg.addr = x.addr;
@@ -1165,7 +1185,7 @@ module tb_out_tracker;
       $display(
           "[%0d] link rsp op %0d line %h src %h dst %h", cycle, m.op, m.addr, m.src_tag, m.dst_tag
       );
-    if (m.vc != VC_RSP || m.socket != HOME || m.src_tag.space != TAG_OUT) begin
+    if (m.vc != VC_RSP || m.socket != home_socket || m.src_tag.space != TAG_OUT) begin
       fail("malformed link response");
       return;
     end
@@ -1213,7 +1233,7 @@ module tb_out_tracker;
   task automatic home_data(link_dat_t d);
     txn_c x;
     if (dead) return;
-    if (d.socket != HOME) fail("link data to the wrong socket");
+    if (d.socket != home_socket) fail("link data to the wrong socket");
     if (d.tag.space == TAG_IN) begin
       int index;
       index = int'(d.tag.index);
@@ -1284,6 +1304,9 @@ module tb_out_tracker;
             x.home_error = 1'b1;
             x.home_replied = 1'b1;
             home_busy[x.addr] = null;
+            // the tracker retires a refused read as soon as its ErrComp is
+            // queued, so the next request for the line may issue from here on
+            if (x.op != FREQ_WB) end_txn(x);
           end
           LRSP_WB_PULL: begin
             x.pulled = 1'b1;
@@ -1325,7 +1348,7 @@ module tb_out_tracker;
       // so does a writeback completion for an entry in another tag space
       link_msg_t msg;
       msg = '0;
-      msg.socket = HOME;
+      msg.socket = home_socket;
       msg.vc = VC_RSP;
       msg.op = LRSP_WB_COMP;
       msg.addr = block_line(1, 1);
@@ -1464,7 +1487,7 @@ module tb_out_tracker;
       ot_search.req_valid <= 1'b1;
       ot_search.req_addr <= addr;
       ot_search.req_take <= search_sent_take;
-      ot_search.req_socket <= HOME;
+      ot_search.req_socket <= home_socket;
       ot_search.req_tag <= search_sent_tag;
       ot_search.req_meta <= search_sent_meta;
     end
@@ -2121,8 +2144,9 @@ module tb_out_tracker;
     end
     if (u_out_tracker.u_alloc.free_count != OUT_ENTRIES) fail("tracker entries still in use");
 
-    $display("STATS cycles=%0d txns=%0d reads=%0d writebacks=%0d port_errors=%0d poisoned=%0d",
-             cycle, all_txns.size(), reads_done, wbs_done, port_errors, poisoned);
+    $display(
+        "STATS cycles=%0d txns=%0d reads=%0d writebacks=%0d port_errors=%0d poisoned=%0d home_errors=%0d",
+        cycle, all_txns.size(), reads_done, wbs_done, port_errors, poisoned, home_errors);
     $display(
         "STATS agent_cancels=%0d stale_cancels=%0d searches=%0d takes=%0d answers none/busy/data/sent=%0d/%0d/%0d/%0d",
         cancels, stale_cancels, searches, takes, search_state_count[0], search_state_count[1],
