@@ -40,10 +40,10 @@
 #define SFX_STATUS                   0x010u
 #define SFX_STATUS_FILTER_READY      0x00000001u
 #define SFX_STATUS_ISOLATED          0x00000002u
-#define SFX_STATUS_LINK_UP_SHIFT     2u
-#define SFX_STATUS_LINK_UP_MASK      0x0000001Cu
-#define SFX_STATUS_LINK_FATAL_SHIFT  5u
-#define SFX_STATUS_LINK_FATAL_MASK   0x000000E0u
+#define SFX_STATUS_LINK_UP_SHIFT     4u
+#define SFX_STATUS_LINK_UP_MASK      0x00000070u
+#define SFX_STATUS_LINK_FATAL_SHIFT  8u
+#define SFX_STATUS_LINK_FATAL_MASK   0x00000700u
 /* pm_state_e of link l in bits 17+2l:16+2l: 0 active, 1 standby, 2 sleep. */
 #define SFX_STATUS_LINK_PM_SHIFT(l)  (16u + 2u * (l))
 #define SFX_STATUS_LINK_PM_MASK(l)   (0x3u << SFX_STATUS_LINK_PM_SHIFT(l))

@@ -115,8 +115,8 @@ module sfx_cfg
   localparam int CTRL_FORCE_ON_LSB = 8;
   localparam int STATUS_FILTER_READY = 0;
   localparam int STATUS_ISOLATED = 1;
-  localparam int STATUS_LINK_UP_LSB = 2;
-  localparam int STATUS_LINK_FATAL_LSB = STATUS_LINK_UP_LSB + MAX_LINKS;
+  localparam int STATUS_LINK_UP_LSB = 4;
+  localparam int STATUS_LINK_FATAL_LSB = 8;
   localparam int STATUS_LINK_PM_LSB = 16;
   localparam int PM_STATE_W = $bits(pm_state_e);
   localparam int ATTR_VALID = 0;

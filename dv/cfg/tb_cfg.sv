@@ -291,10 +291,10 @@ module tb_cfg;
     filter_ready = 1'b1;
     link_up = '1;
     @(negedge clk);
-    expect_read("STATUS ready and up", STATUS, 32'h0000_0005);
+    expect_read("STATUS ready and up", STATUS, 32'h0000_0011);
     link_fatal = '1;
     @(negedge clk);
-    expect_read("STATUS fatal", STATUS, 32'h0000_0025);
+    expect_read("STATUS fatal", STATUS, 32'h0000_0111);
   endtask
 
   task automatic test_rw_fields();

@@ -20,8 +20,9 @@ module sfx_cfg_chk
 );
 
   // APB
+  // flops take their reset at the first edge, so the check starts at the second
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !apb_pready)
   else $error("sfx_cfg_chk: PREADY during reset");
 
   a_ready_in_access :

@@ -120,8 +120,9 @@ module sfx_export_snoop_chk
   assert property (p_hold(done_valid, done_ready, HOLD_W'(done_data)))
   else $error("sfx_export_snoop_chk: self-snoop report changed while stalled");
 
+  // flops take their reset at the first edge, so the check starts at the second
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(link_snp_valid || fab_rsp_valid || fab_req_valid))
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(link_snp_valid || fab_rsp_valid || fab_req_valid))
   else $error("sfx_export_snoop_chk: output valid during reset");
 
   // filter_ready is only used by the bind for the cover below

@@ -167,8 +167,9 @@ module sfx_in_tracker_chk
   assert property (p_hold(fab_dat_valid, fab_dat_ready, HOLD_W'(fab_dat_data)))
   else $error("sfx_in_tracker_chk: fabric data changed while stalled");
 
+  // flops take their reset at the first edge, so the check starts at the second
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(req_credit_return || snp_credit_return))
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(req_credit_return || snp_credit_return))
   else $error("sfx_in_tracker_chk: credit pulse during reset");
 
 endmodule
