@@ -1,6 +1,6 @@
+-f rtl/sfx_macros.f
 -f rtl/sfx_duo.f
 -f rtl/sfx_chk.f
--f rtl/sfx_macros.f
 +incdir+dv/sys
 dv/sys/tb_sys_pkg.sv
 dv/sys/tb_phy.sv

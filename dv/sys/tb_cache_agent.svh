@@ -316,11 +316,16 @@ class tb_cache_agent;
     if (entry.beats != 2'b11) return;
     tb_trace(entry.line, $sformatf("agent %0d/%0d gets grant %0d data %h", socket, id, dat.state, entry.data[63:0]));
     if (dat.state == GRANT_ERR || dat.poison) begin
-      finish(txn, 1);
+      if (dat.state != GRANT_ERR || !dat.poison)
+        tb_error($sformatf("agent %0d/%0d: data of line %h with grant %0d and poison %0d", socket, id, entry.line,
+                           dat.state, dat.poison));
+      finish(txn, 1, $sformatf("Data GRANT_ERR from node %0d", dat.src));
     end else begin
       install(txn, grant_e'(dat.state));
     end
-    if (dat.state != GRANT_ERR && !dat.poison) send_ack(dat.src, dat.home_tag, entry.line);
+
+    // Poisoned data is acknowledged too, because its home holds the line until then
+    send_ack(dat.src, dat.home_tag, entry.line);
   endfunction
 
   function void install(int txn, grant_e grant);
@@ -342,18 +347,18 @@ class tb_cache_agent;
       data[entry.line] = tb_random_data();
       ref_model.write(entry.line, data[entry.line], who);
     end
-    finish(txn, 0);
+    finish(txn, 0, "");
   endfunction
 
-  function void finish(int txn, bit error);
+  function void finish(int txn, bit error, string how);
     tb_miss_t entry;
     longint latency;
     entry = miss[txn];
     if (error) begin
       error_done++;
       if (!entry.expect_error && !tb_cfg::errors_allowed)
-        tb_error($sformatf("agent %0d/%0d: %s of mapped line %h completed with an error", socket, id,
-                           entry.op.name(), entry.line));
+        tb_error($sformatf("agent %0d/%0d: %s of mapped line %h completed with an error (%s)", socket, id,
+                           entry.op.name(), entry.line, how));
     end else begin
       if (entry.expect_error)
         tb_error($sformatf("agent %0d/%0d: %s of unmapped line %h completed without error", socket,
@@ -388,7 +393,7 @@ class tb_cache_agent;
     case (rsp.op)
       FRSP_ERR_COMP: begin
         if (!miss.exists(txn)) tb_error($sformatf("agent %0d/%0d: ErrComp for unknown tag %h", socket, id, rsp.tag));
-        else finish(txn, 1);
+        else finish(txn, 1, $sformatf("ErrComp from node %0d", rsp.src));
       end
       FRSP_COMP: begin
         if (!miss.exists(txn) || miss[txn].op != FREQ_UPGRADE) begin
@@ -407,6 +412,9 @@ class tb_cache_agent;
           tb_error($sformatf("agent %0d/%0d: WbGo for line %h without a writeback", socket, id, rsp.addr));
           return;
         end
+        if (rsp.tag != wb[rsp.addr].txn)
+          tb_error($sformatf("agent %0d/%0d: WbGo for line %h carries tag %h, the WbReq had txn %h", socket, id, rsp.addr,
+                             rsp.tag, wb[rsp.addr].txn));
         wb[rsp.addr].go = 1;
         wb[rsp.addr].go_src = rsp.src;
         wb[rsp.addr].go_tag = rsp.tag;

@@ -172,6 +172,7 @@ class tb_home_agent;
       dat.dst = entry.req.src;
       dat.src = node;
       dat.tag = entry.req.txn;
+      dat.home_tag = home_tag_t'(tag);
       dat.state = GRANT_ERR;
       dat.poison = 1;
       dat.addr = entry.req.addr;
@@ -179,7 +180,7 @@ class tb_home_agent;
         dat.beat = beat[0];
         fabric.home_data(dat);
       end
-      release_line(tag);
+      ctx[tag].phase = HOME_ACK;
       return;
     end
     if (entry.with_data) write_memory(entry.req.addr, entry.snoop_data, "snoop data to memory");
@@ -224,15 +225,23 @@ class tb_home_agent;
     release_line(tag);
   endfunction
 
-  // Writeback data carries no home context, so it is matched by line, which
-  // the lock makes unique.
+  // WbGo carried the writer's txn, so data and cancel are matched by source
+  // node and tag. The line must be the one that writeback holds.
   function void receive_dat(fab_dat_t dat);
     int tag;
-    if (!lock.exists(dat.addr) || ctx[lock[dat.addr]].phase != HOME_WB) begin
-      tb_error($sformatf("home %0d: %s for line %h with no writeback open", socket, dat.op.name(), dat.addr));
+    tag = -1;
+    foreach (ctx[k])
+      if (ctx[k].phase == HOME_WB && ctx[k].req.src == dat.src && ctx[k].req.txn == dat.tag) tag = k;
+    if (tag < 0) begin
+      tb_error($sformatf("home %0d: %s from node %0d tag %h line %h matches no open writeback", socket, dat.op.name(),
+                         dat.src, dat.tag, dat.addr));
       return;
     end
-    tag = lock[dat.addr];
+    if (ctx[tag].req.addr != dat.addr) begin
+      tb_error($sformatf("home %0d: %s from node %0d tag %h is for line %h, the writeback is for %h", socket,
+                         dat.op.name(), dat.src, dat.tag, dat.addr, ctx[tag].req.addr));
+      return;
+    end
     tb_trace(dat.addr, $sformatf("home %0d gets %s", socket, dat.op.name()));
     if (dat.op == FDAT_WB_CANCEL) begin
       cancels++;

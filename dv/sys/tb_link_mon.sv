@@ -16,7 +16,11 @@ module tb_link_mon
   longint sent_vc[VCS];  // messages sent for the first time, by VC
   longint returned_vc[VCS];  // credits returned in first-time flits, by VC
   longint back_invalidations;
+  longint replay_requests;
+  longint gaps;  // runs of sequence numbers never sent
+  longint rsp_ops[16];  // first-time RSP headers by opcode
   int next_seq;
+  bit in_gap;
   bit want_beat1;  // the second flit of a line must follow the first
   tag_t beat1_tag;
 
@@ -25,7 +29,11 @@ module tb_link_mon
     data_first = 0;
     replayed = 0;
     back_invalidations = 0;
+    replay_requests = 0;
+    gaps = 0;
+    for (int k = 0; k < 16; k++) rsp_ops[k] = 0;
     next_seq = 0;
+    in_gap = 0;
     want_beat1 = 0;
     for (int k = 0; k < 4; k++) flits[k] = 0;
     for (int k = 0; k < VCS; k++) begin
@@ -56,10 +64,17 @@ module tb_link_mon
         if (trailer.kind == FLIT_IDLE || trailer.kind == FLIT_LINK) begin
           if (trailer.credit_count != 0 || trailer.credit_vc != 0 || trailer.seq != 0)
             tb_error($sformatf("%s: credits or seq in an unsequenced flit (kind %0d)", NAME, trailer.kind));
+          if (trailer.kind == FLIT_LINK && trailer.kind_field[2:0] == LCTL_REPLAY_REQ) begin
+            if (replay_requests < 4)
+              $display("[%0d] %s: replay request from seq %0d, ack %0d", tb_cfg::now, NAME, payload[SEQ_W-1:0],
+                       trailer.ack);
+            replay_requests++;
+          end
         end else begin
           first = int'(trailer.seq) == next_seq;
           behind = (next_seq - int'(trailer.seq) + 128) % 128;
           if (first) begin
+            in_gap = 0;
             if (want_beat1 && trailer.kind != FLIT_DATA)
               tb_error($sformatf("%s: a control flit split the data flits to tag %h", NAME, beat1_tag));
             next_seq = (next_seq + 1) % 128;
@@ -79,14 +94,25 @@ module tb_link_mon
               for (int h = 0; h < HDRS_PER_FLIT; h++) begin
                 header = payload[h*HDR_W+:HDR_W];
                 if (header.valid) sent_vc[header.vc]++;
+                if (header.valid && header.vc == VC_RSP) begin
+                  rsp_ops[header.op]++;
+                  if (header.op == LRSP_ERR_COMP && rsp_ops[header.op] <= 4)
+                    $display("[%0d] %s: LRSP_ERR_COMP for line %h to tag %h", tb_cfg::now, NAME, header.addr,
+                             header.dst_tag);
+                end
                 if (header.valid && header.vc == VC_SNP && header.op == LSNP_INV && header.src_tag.space == TAG_EVICT)
                   back_invalidations++;
               end
             end
           end else if (behind >= 1 && behind <= REPLAY_DEPTH) begin
             replayed++;
-          end else begin
-            tb_error($sformatf("%s: sequence %0d out of order, next new is %0d", NAME, trailer.seq, next_seq));
+          end else if (!in_gap) begin
+            // A flit ahead of the next new number is reported once per gap.
+            // The monitor keeps waiting for the missing number, as the peer's
+            // receiver does, so its counts stay those of in-order acceptance.
+            tb_error($sformatf("%s: sequence %0d sent while the next new one is %0d", NAME, trailer.seq, next_seq));
+            gaps++;
+            in_gap = 1;
           end
         end
       end

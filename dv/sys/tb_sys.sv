@@ -45,6 +45,7 @@ module tb_sys;
   logic                   link_up   [SOCKETS];
   logic [            1:0] pm_req    [SOCKETS];
   logic                   pm_ack    [SOCKETS];
+  logic                   wake      [SOCKETS];
   logic                   psel      [SOCKETS];
   logic                   penable   [SOCKETS];
   logic                   pwrite    [SOCKETS];
@@ -98,7 +99,7 @@ module tb_sys;
         .phy_link_up(link_up[s]),
         .phy_pm_req(pm_req[s]),
         .phy_pm_ack(pm_ack[s]),
-        .phy_wake(1'b0),
+        .phy_wake(wake[s]),
         .apb_psel(psel[s]),
         .apb_penable(penable[s]),
         .apb_pwrite(pwrite[s]),
@@ -131,38 +132,110 @@ module tb_sys;
 
   tb_link_mon #(.NAME("link 0->1")) u_mon01 (
       .clk(clk),
-      .rst_n(rst_n && reset_cycles == 0),
+      .rst_n(rst_n),
       .valid(tx_valid[0]),
       .flit(tx_data[0])
   );
 
   tb_link_mon #(.NAME("link 1->0")) u_mon10 (
       .clk(clk),
-      .rst_n(rst_n && reset_cycles == 0),
+      .rst_n(rst_n),
       .valid(tx_valid[1]),
       .flit(tx_data[1])
   );
 
-  // Power requests are acknowledged once the PHY has been in the requested
-  // state for the exit delay. Power states are not exercised yet.
-  int pm_timer[SOCKETS];
-  logic [1:0] pm_req_seen[SOCKETS];
+  // PHY POWER STATES
+  // The PHY enters standby or sleep only when both ends request it, and only
+  // after the entry time. When either end asks to leave, phy_wake is raised
+  // at the other end until the exit time has passed.
+  typedef enum int {
+    PHY_ACTIVE,
+    PHY_ENTERING,
+    PHY_LOW,
+    PHY_EXITING
+  } tb_phy_power_e;
+
+  int flit_trace = 0;  // also prints the PHY power state changes
+  int cycles_out_of_reset = 0;
+  tb_phy_power_e phy_power;
+  logic low_acked[SOCKETS];  // the bridge has seen its standby or sleep acknowledged
+  logic [1:0] phy_state;  // pm_state_e the PHY is in
+  logic [1:0] phy_target;
+  int phy_timer;
+  longint phy_state_cycles[4];
+
+  // The acknowledge compares with the current request, so it is never a
+  // stale one for the state the bridge asked for a cycle earlier.
+  always_comb
+    for (int s = 0; s < SOCKETS; s++) pm_ack[s] = rst_n && pm_req[s] === phy_state;
+
+  function automatic int entry_time(logic [1:0] state);
+    return state == PM_SLEEP ? 32 : 8;
+  endfunction
+
+  function automatic int exit_time(logic [1:0] state);
+    return state == PM_SLEEP ? 256 : 32;
+  endfunction
+
   always @(posedge clk) begin
-    for (int s = 0; s < SOCKETS; s++) begin
-      if (!rst_n || pm_req[s] === pm_req_seen[s]) pm_timer[s] <= pm_timer[s] + 1;
-      else pm_timer[s] <= 0;
-      pm_req_seen[s] <= pm_req[s];
-      pm_ack[s] <= rst_n && pm_req[s] === pm_req_seen[s] && pm_timer[s] >= tb_phy_cfg::exit_delay;
+    if (!rst_n) begin
+      phy_power <= PHY_ACTIVE;
+      phy_state <= PM_ACTIVE;
+      phy_timer <= 0;
+      for (int s = 0; s < SOCKETS; s++) begin
+        low_acked[s] <= 0;
+        wake[s] <= 0;
+      end
+    end else begin
+      phy_state_cycles[phy_state]++;
+      case (phy_power)
+        PHY_ACTIVE:
+        if (pm_req[0] === pm_req[1] && pm_req[0] != PM_ACTIVE) begin
+          phy_power  <= PHY_ENTERING;
+          phy_target <= pm_req[0];
+          phy_timer  <= entry_time(pm_req[0]);
+        end
+        PHY_ENTERING:
+        if (pm_req[0] !== phy_target || pm_req[1] !== phy_target) begin
+          phy_power <= PHY_ACTIVE;
+        end else if (phy_timer <= 1) begin
+          phy_power <= PHY_LOW;
+          phy_state <= phy_target;
+          if (flit_trace != 0) $display("PHY enters power state %0d at cycle %0d after reset", phy_target, cycles_out_of_reset);
+        end else begin
+          phy_timer <= phy_timer - 1;
+        end
+        PHY_LOW:
+        if (pm_req[0] !== phy_state || pm_req[1] !== phy_state) begin
+          phy_power <= PHY_EXITING;
+          phy_timer <= exit_time(phy_state);
+          for (int s = 0; s < SOCKETS; s++) wake[s] <= pm_req[SOCKETS-1-s] !== phy_state;
+        end
+        PHY_EXITING:
+        if (phy_timer <= 1) begin
+          phy_power <= PHY_ACTIVE;
+          phy_state <= PM_ACTIVE;
+          for (int s = 0; s < SOCKETS; s++) wake[s] <= 0;
+          if (flit_trace != 0) $display("PHY active again at cycle %0d after reset", cycles_out_of_reset);
+        end else begin
+          phy_timer <= phy_timer - 1;
+          for (int s = 0; s < SOCKETS; s++) wake[s] <= wake[s] | (pm_req[SOCKETS-1-s] !== phy_state);
+        end
+        default: ;
+      endcase
+      for (int s = 0; s < SOCKETS; s++) begin
+        low_acked[s] <= pm_ack[s] && pm_req[s] !== PM_ACTIVE;
+        if (tx_valid[s] === 1'b1 && low_acked[s])
+          tb_error($sformatf("socket %0d: flit sent after the PHY acknowledged power state %0d", s, pm_req[s]));
+      end
     end
   end
 
   // FABRIC MODELS
   bit fabric_run = 0;
-  bit pready_reported[SOCKETS];
   int reset_cycles = 0;
 
   // Reset is synchronous, so outputs are checked from the second cycle of reset.
-  int cycles_out_of_reset = 0;
   always @(posedge clk) begin
     reset_cycles <= rst_n ? 0 : reset_cycles + 1;
     cycles_out_of_reset <= rst_n ? cycles_out_of_reset + 1 : 0;
@@ -192,11 +265,6 @@ module tb_sys;
       end
     end else if (fabric_run) begin
       tb_cfg::now++;
-      for (int s = 0; s < SOCKETS; s++)
-        if (cycles_out_of_reset > 1 && pready[s] !== 1'b1 && !pready_reported[s]) begin
-          tb_error($sformatf("socket %0d: PREADY is %b out of reset (reported once)", s, pready[s]));
-          pready_reported[s] = 1;
-        end
       for (int s = 0; s < SOCKETS; s++) begin
         fabric[s].take_credits(req_in_credit[s], snp_in_credit[s], rsp_in_credit[s], dat_in_credit[s]);
         if (req_out_valid[s]) fabric[s].bridge_req(fab_req_t'(req_out[s]));
@@ -233,6 +301,11 @@ module tb_sys;
     end
   end
 
+  // Every access has exactly one wait state, so PREADY must be low in the
+  // first access cycle and high in the second. The driver still waits for
+  // PREADY, so a late one is reported and the access completes.
+  localparam int ApbAccessCycles = 2;
+
   task automatic apb_access(input int s, input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output logic error);
     int waited;
@@ -249,6 +322,9 @@ module tb_sys;
       waited++;
       if (waited > 1000) $fatal(1, "socket %0d: APB access to %h never completed", s, addr);
     end while (pready[s] !== 1'b1);
+    if (waited != ApbAccessCycles)
+      tb_error($sformatf("socket %0d: APB %s of %h completed in access cycle %0d, expected %0d", s,
+                         write ? "write" : "read", addr, waited, ApbAccessCycles));
     rdata = prdata[s];
     error = pslverr[s];
     psel[s] <= 0;
@@ -278,9 +354,85 @@ module tb_sys;
       apb_write(s, 12'h108 + 12'(16 * r), {26'd0, 2'(tb_cfg::map[r].home), 3'd0, tb_cfg::map[r].valid});
     end
     if (quantum != 0) apb_write(s, 12'h020, 32'(quantum));
+
+    // read the map back
+    for (int r = 0; r < ADDR_RANGES; r++) begin
+      apb_read(s, 12'h100 + 12'(16 * r), value);
+      if (value !== 32'(tb_cfg::map[r].base))
+        tb_error($sformatf("socket %0d: ADDR_BASE %0d reads %h, written %h", s, r, value, tb_cfg::map[r].base));
+      apb_read(s, 12'h104 + 12'(16 * r), value);
+      if (value !== 32'(tb_cfg::map[r].limit))
+        tb_error($sformatf("socket %0d: ADDR_LIMIT %0d reads %h, written %h", s, r, value, tb_cfg::map[r].limit));
+      apb_read(s, 12'h108 + 12'(16 * r), value);
+      if (value !== {26'd0, 2'(tb_cfg::map[r].home), 3'd0, tb_cfg::map[r].valid})
+        tb_error($sformatf("socket %0d: ADDR_ATTR %0d reads %h", s, r, value));
+    end
+    apb_read(s, 12'h00C, value);
+    if (value !== 32'(s)) tb_error($sformatf("socket %0d: SOCKET reads %h", s, value));
     apb_read(s, 12'h010, value);
     tb_note($sformatf("socket %0d STATUS %h", s, value));
   endtask
+
+  // ERROR LOG READOUT
+  // Printed at the end of every test and before a hang is reported, as seen
+  // through the registers. ERR_STATUS bit c stands for err_code_e value c.
+  task automatic show_error_log();
+    logic [31:0] status, first, low, high, count, crc, state;
+    for (int s = 0; s < SOCKETS; s++) begin
+      apb_read(s, 12'h010, state);
+      apb_read(s, 12'h040, status);
+      apb_read(s, 12'h044, first);
+      apb_read(s, 12'h048, low);
+      apb_read(s, 12'h04C, high);
+      apb_read(s, 12'h050, count);
+      apb_read(s, 12'h054, crc);
+      $display("socket %0d: STATUS %h, ERR_STATUS %h, first valid %0d code %0d source %0d line %h, ERR_COUNT %0d, CRC_COUNT %0d",
+               s, state, status, first[31], first[3:0], first[11:8], {high[9:0], low}, count, crc);
+    end
+  endtask
+
+  // FLIT TRACE
+  // +flit_trace=N prints the first N flits that each bridge hands to its PHY
+  // after reset, with the cycle counted from the release of rst_n.
+  int flits_traced[SOCKETS];
+
+  function automatic string flit_text(logic [FLIT_W-1:0] flit);
+    flit_trailer_t trailer;
+    flit_hdr_t header;
+    data_tag_t data_tag;
+    string text;
+    trailer = flit[FLIT_W-1:FLIT_PAYLOAD_W];
+    text = $sformatf("%s seq %0d ack %0d credits %0d on VC %0d", flit_kind_e'(trailer.kind), trailer.seq, trailer.ack,
+                     trailer.credit_count, trailer.credit_vc);
+    case (trailer.kind)
+      FLIT_LINK:
+      text = {text, $sformatf(", %s(%0d)", link_ctl_e'(trailer.kind_field[2:0]), flit[6:0])};
+      FLIT_DATA: begin
+        data_tag = trailer.kind_field;
+        text = {text, $sformatf(", tag %h beat %0d meta %0d", data_tag.tag, data_tag.beat, data_tag.meta)};
+      end
+      FLIT_CONTROL:
+      for (int h = 0; h < HDRS_PER_FLIT; h++) begin
+        header = flit[h*HDR_W+:HDR_W];
+        if (header.valid)
+          text = {text, $sformatf(", [VC %0d op %0d line %h src %h dst %h]", header.vc, header.op, header.addr,
+                                  header.src_tag, header.dst_tag)};
+      end
+      default: ;
+    endcase
+    return text;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (!rst_n) flits_traced[s] <= 0;
+      else if (tx_valid[s] === 1'b1 && flits_traced[s] < flit_trace) begin
+        flits_traced[s] <= flits_traced[s] + 1;
+        $display("flit trace: cycle %0d after reset, socket %0d sends %s (link_up %b)", cycles_out_of_reset, s,
+                 flit_text(tx_data[s]), link_up[s]);
+      end
+    end
+  end
 
   `include "tb_sys_tests.svh"
 endmodule

@@ -12,7 +12,6 @@ package tb_sys_pkg;
     static int latency = 12;
     static int error_ppm = 0;  // bit errors per million flits
     static logic [3:0] error_kinds = 4'b1111;  // by flit_kind_e
-    static int exit_delay = 16;
   endclass
 
   function automatic logic [CRC_W-1:0] tb_crc16(logic [CRC_MSG_W-1:0] message);

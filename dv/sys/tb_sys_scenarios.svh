@@ -415,6 +415,7 @@ initial begin
   if ($value$plusargs("verbose=%d", tb_cfg::verbose)) ;
   if ($value$plusargs("max_errors=%d", tb_cfg::max_errors)) ;
   if ($value$plusargs("trace_line=%h", tb_cfg::trace_line)) ;
+  if ($value$plusargs("flit_trace=%d", flit_trace)) ;
   if (tb_phy_cfg::latency < 2 || tb_phy_cfg::latency > PHY_LATENCY_MAX) $fatal(1, "PHY latency out of range");
   tb_rng::seed(longint'(seed));
   default_map();
@@ -425,6 +426,12 @@ initial begin
   if (tb_phy_cfg::error_ppm != 0) tb_cfg::request_bound = 38764680;
   else if (tb_phy_cfg::latency > 12) tb_cfg::request_bound = 3728680;
   if (test == "eff_fresh" || test == "eff_evicting" || test == "skew_16") tb_cfg::request_bound = 24964;
+  // The bound checkers are switched off only to measure a figure past an
+  // RTL assertion, and such a run never passes.
+  if ($test$plusargs("rtl_asserts_off")) begin
+    checkers_off = 1;
+    $assertoff;
+  end
   crc_self_test();
   $display("test %s seed %0d", test, seed);
   do_reset(1, 10);
@@ -451,7 +458,7 @@ initial begin
     "class_out_of_credit": test_class_out_of_credit(cycles);
     "random_bit_errors": test_random_mix(cycles);
     "platform_reset_traffic": test_platform_reset_traffic(cycles);
-    "random_mix": test_random_mix(cycles);
+    "random_mix", "random_mix_101", "random_mix_202", "random_mix_303": test_random_mix(cycles);
     "eff_fresh", "eff_max_latency": begin
       saturating_reads(0, -1);
       measure_efficiency(test, 0);

@@ -26,6 +26,7 @@ endfunction
 
 // RESET AND BRING-UP
 int quantum = 0;  // 0 keeps the reset value of ROTATE_QUANTUM
+bit checkers_off = 0;
 
 task automatic do_reset(input bit platform, input int cycles);
   fabric_run = 0;
@@ -49,6 +50,18 @@ task automatic bring_up();
     program_bridge(1, quantum);
   join
   repeat (2200) @(posedge clk);
+  check_status();
+endtask
+
+// Filter sweep over, not isolated, link 0 up and not fatal.
+task automatic check_status();
+  logic [31:0] value;
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h010, value);
+    if (value[0] !== 1'b1 || value[1] !== 1'b0 || value[6:4] !== 3'b001 || value[10:8] !== 3'b000)
+      tb_error($sformatf("socket %0d: STATUS reads %h after bring-up, expected filter_ready, link_up 001, not isolated or fatal",
+                         s, value));
+  end
 endtask
 
 // AGENT CONTROL
@@ -102,6 +115,8 @@ task automatic wait_idle(input int limit, input string what);
           if (!agent(s, a).idle() || agent(s, a).script.size() != 0 || agent(s, a).budget != 0)
             $display("agent %0d/%0d: %0d misses open, %0d writebacks, %0d script ops, budget %0d", s, a,
                      agent(s, a).miss.size(), agent(s, a).wb.size(), agent(s, a).script.size(), agent(s, a).budget);
+      show_link_summary();
+      show_error_log();
       $fatal(1, "[%0d] %s: not idle after %0d cycles", tb_cfg::now, what, limit);
     end
   end
@@ -114,6 +129,19 @@ function automatic void expect_state(int s, int a, line_addr_t line, moesi_e sta
 endfunction
 
 // END OF TEST
+function automatic void show_link_summary();
+  $display("link 0->1: %0d data, %0d control, %0d idle, %0d link flits (%0d replay requests), %0d replayed, %0d gaps, %0d LRSP_ERR_COMP, %0d corrupted by the PHY",
+           u_mon01.flits[FLIT_DATA], u_mon01.flits[FLIT_CONTROL], u_mon01.flits[FLIT_IDLE], u_mon01.flits[FLIT_LINK],
+           u_mon01.replay_requests, u_mon01.replayed, u_mon01.gaps, u_mon01.rsp_ops[LRSP_ERR_COMP],
+           u_phy01.corrupted[0] + u_phy01.corrupted[1] + u_phy01.corrupted[2] + u_phy01.corrupted[3]);
+  $display("link 1->0: %0d data, %0d control, %0d idle, %0d link flits (%0d replay requests), %0d replayed, %0d gaps, %0d LRSP_ERR_COMP, %0d corrupted by the PHY",
+           u_mon10.flits[FLIT_DATA], u_mon10.flits[FLIT_CONTROL], u_mon10.flits[FLIT_IDLE], u_mon10.flits[FLIT_LINK],
+           u_mon10.replay_requests, u_mon10.replayed, u_mon10.gaps, u_mon10.rsp_ops[LRSP_ERR_COMP],
+           u_phy10.corrupted[0] + u_phy10.corrupted[1] + u_phy10.corrupted[2] + u_phy10.corrupted[3]);
+  $display("PHY: %0d cycles active, %0d in standby, %0d in sleep", phy_state_cycles[PM_ACTIVE],
+           phy_state_cycles[PM_STANDBY], phy_state_cycles[PM_SLEEP]);
+endfunction
+
 localparam int LinkCredits[VCS] = '{64, 32, 64, 64};
 
 function automatic void check_link_credits(string name, longint sent[VCS], longint returned[VCS]);
@@ -144,15 +172,20 @@ task automatic finish_test(input int drain_limit);
              total, fabric[s].home.reads_done, fabric[s].home.wbs_done, fabric[s].home.cancels,
              fabric[s].bridge_requests, fabric[s].bridge_snoops);
   end
-  $display("link 0->1: %0d data, %0d control, %0d idle, %0d link flits, %0d replayed, %0d corrupted by the PHY",
-           u_mon01.flits[FLIT_DATA], u_mon01.flits[FLIT_CONTROL], u_mon01.flits[FLIT_IDLE], u_mon01.flits[FLIT_LINK],
-           u_mon01.replayed, u_phy01.corrupted[0] + u_phy01.corrupted[1] + u_phy01.corrupted[2] + u_phy01.corrupted[3]);
-  $display("link 1->0: %0d data, %0d control, %0d idle, %0d link flits, %0d replayed, %0d corrupted by the PHY",
-           u_mon10.flits[FLIT_DATA], u_mon10.flits[FLIT_CONTROL], u_mon10.flits[FLIT_IDLE], u_mon10.flits[FLIT_LINK],
-           u_mon10.replayed, u_phy10.corrupted[0] + u_phy10.corrupted[1] + u_phy10.corrupted[2] + u_phy10.corrupted[3]);
+  show_link_summary();
+  show_error_log();
   $display("reference model: %0d reads checked, %0d state checks", ref_model.reads_checked, ref_model.state_checks);
   if (ref_model.reads_checked == 0) tb_error("no read was checked");
+
+  // req_txn of the bridge's own snoops
+  for (int s = 0; s < SOCKETS; s++) begin
+    $display("socket %0d: %0d of %0d bridge snoops carried a nonzero req_txn", s, fabric[s].snoop_txn_deviations,
+             fabric[s].bridge_snoops);
+    if (fabric[s].snoop_txn_deviations != 0)
+      tb_error($sformatf("socket %0d: bridge snoop req_txn check failed %0d times", s, fabric[s].snoop_txn_deviations));
+  end
   if (tb_cfg::errors != 0) $fatal(1, "%0d testbench errors", tb_cfg::errors);
+  if (checkers_off) $fatal(1, "no verdict, the RTL checkers were switched off");
   $display("TEST PASSED");
   $finish;
 endtask
