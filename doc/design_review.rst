@@ -8,7 +8,7 @@ architecture and in the interface specification. DR rows come from the first
 review and SR rows from the second.
 
 The covering tests are those of ``make test`` unless another target is named.
-Their status is updated as the tests land.
+Their status is that of the last run of ``make test``, ``make model``, ``make formal`` and ``make synth``. A failing test stays listed as a known issue in its ``tests.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +30,7 @@ Their status is updated as the tests land.
        otherwise it joins the new owner's tail.
      - ``sys/dr1_retire_same_cycle``, ``sys/dr1_retire_cycle_before``,
        ``out_tracker/bypass_*``, the Murphi pipeline model (``make model``)
-     - not yet run
+     - pass: ``out_tracker/bypass_*``, ``inbound/bypass_*``, ``sys/dr1_*``, pipeline model
    * - DR-2
      - A filter hit did not pin its way, so a miss in the same set could evict
        a line whose grant was in flight and leave two owners.
@@ -40,7 +40,7 @@ Their status is updated as the tests land.
        ways pinned waits.
      - ``sys/dr2_pin_inflight``, ``filter/pin_*``, the Murphi protocol model
        with two lines in one set (``make model``)
-     - not yet run
+     - pass: ``filter/pin_*``, protocol model; fails: ``sys/dr2_pin_inflight`` (listed)
    * - DR-3
      - A credit returned in an idle flit that a bit error corrupted was lost
        for good, which blocked sleep entry and in the end the snoops.
@@ -49,7 +49,7 @@ Their status is updated as the tests land.
        credit flit is sent when credits are owed and nothing else is ready.
      - ``link/credit_bit_errors``, ``sys/random_bit_errors``, the
        credit-conservation proof (``make formal``)
-     - not yet run
+     - pass: ``link/credit_bit_errors``, ``link_credit`` proof to depth 18; fails: ``sys/random_bit_errors`` (listed)
    * - DR-4
      - The sleep-entry acknowledgement arrived with a bad CRC after the peer
        had slept, and the replay it needed ended in a fatal link error.
@@ -58,7 +58,7 @@ Their status is updated as the tests land.
        resent until answered and never replayed, abort is allowed only before
        a side commits, and the PHY's two-sided entry is the commit point.
      - ``sys/pm_handshake_crc`` (power states, built later)
-     - not yet run
+     - pass on the link pair: ``link/pm_handshake_crc``, ``link/replay_sleep_entry``; system test not written
    * - DR-5
      - After a reset of the home bridge alone, a local RdOwn was granted from
        memory while a remote socket held the line in M, and proxy reads left
@@ -68,7 +68,7 @@ Their status is updated as the tests land.
        a bridge-only reset the bridge is isolated until a platform reset, and a
        peer that loses its link drains its entries with errors.
      - ``sys/reset_bridge_alone`` (built later)
-     - not yet run
+     - isolation passes in ``cfg/isolation`` and the unit testbenches; system test not written
    * - DR-6
      - One cache's writeback cleared the presence of its whole socket while
        another cache there still shared the line, so a later local write was
@@ -79,7 +79,7 @@ Their status is updated as the tests land.
        writeback from a socket not recorded as owner is stale.
      - ``sys/dr6_owner_writeback``, the owner invariant in the Murphi protocol
        model (``make model``)
-     - not yet run
+     - pass: ``sys/dr6_owner_writeback``, ``inbound/dr6_owner_writeback``, owner invariant in the protocol model
    * - DR-7
      - A self-snoop holding the only snoop credit waited for an eviction entry,
        whose writeback waited for a line that the home agent held for a local
@@ -89,7 +89,7 @@ Their status is updated as the tests land.
        credit or snoop entry. Foreign snoops keep their own 16 entries.
      - ``sys/dr7_evict_stress``, the Murphi deadlock check with one entry of
        each kind (``make model``)
-     - not yet run
+     - fails: ``sys/dr7_evict_stress`` (listed); no model configuration reaches the case
    * - DR-8
      - A remote writeback reached the home while a SnpInv to the same owner
        was in flight, so both went ahead and the home agent got data for an
@@ -99,7 +99,7 @@ Their status is updated as the tests land.
        eviction in progress parks behind it and checks the filter again when
        woken.
      - ``sys/dr8_wb_cross_snoop``
-     - not yet run
+     - pass: ``inbound/dr8_wb_cross_snoop``; fails: ``sys/dr8_wb_cross_snoop`` (listed)
    * - DR-9
      - Once the filter is full every read evicts a line, and with one snoop
        response per cache and 16 eviction entries the read stream fell far
@@ -109,7 +109,7 @@ Their status is updated as the tests land.
        and 32 remote snoop entries, and the budgets count one
        back-invalidation per read.
      - ``sys/eff_evicting``
-     - not yet run
+     - fails: ``sys/eff_evicting`` at 66.7 % (listed)
    * - DR-10
      - A REQ credit was held until the requester's CompAck came back, so 62 of
        64 credits were busy at full rate and a longer PHY latency throttled the
@@ -118,7 +118,7 @@ Their status is updated as the tests land.
      - The inbound entry frees itself and its credit once the data has left,
        and a 32-entry CompAck table holds the rest of the transaction.
      - ``sys/eff_max_latency``
-     - not yet run
+     - fails: ``sys/eff_max_latency`` at 66.7 % (listed)
    * - DR-11
      - Counting header slots as payload let any busy link reach the 85 %
        efficiency target, while real data slots gave 75 %.
@@ -127,7 +127,7 @@ Their status is updated as the tests land.
        their own tag and state, and back-invalidation headers are packed three
        to a flit.
      - ``sys/eff_fresh``, ``sys/eff_evicting``
-     - not yet run
+     - fails: ``sys/eff_fresh`` and ``sys/eff_evicting`` at 66.7 % (listed); ``link/eff_bi`` 85.7 %
    * - DR-12
      - The RAM list left out about 55 kbit of arrays (pseudo-LRU, snoop and
        eviction buffers, receive queues), about 100,000 cells in flops.
@@ -136,7 +136,7 @@ Their status is updated as the tests land.
        and eviction buffers map to register-file macros, and the estimate is
        about 150,000 cells.
      - ``make synth`` (macro list and cell count)
-     - not yet run
+     - ``make synth`` did not complete
    * - SR-1
      - An evicted line's tag stays in its way's RAM until the new line's
        filter write, so a new read of the evicted line could hit the old tag,
@@ -146,7 +146,7 @@ Their status is updated as the tests land.
        match in a way reserved for another line and treats the line as a
        miss, or waits when an eviction of it is active.
      - ``sys/filter_stale_tag``, ``filter/stale_tag``
-     - not yet run
+     - pass: ``sys/filter_stale_tag``, ``filter/stale_tag``
    * - SR-2
      - An eviction could pick a line whose writeback had arrived but not yet
        been checked, after which the writeback was judged stale and its
@@ -157,7 +157,7 @@ Their status is updated as the tests land.
        eviction is released. It is judged only after the back-invalidation has
        taken the data from its buffer.
      - ``sys/evict_vs_wb``
-     - not yet run
+     - pass: ``inbound/evict_before_wb``; fails: ``sys/evict_vs_wb`` (listed)
    * - SR-3
      - Writeback data sent over the link right behind its request had no
        inbound entry to land in, because the home allocates one request per
@@ -167,7 +167,7 @@ Their status is updated as the tests land.
        LRSP_WB_PULL naming its inbound entry, and the data flits or
        LRSP_WB_CANCEL follow, then LRSP_WB_COMP.
      - ``sys/wb_pull``
-     - not yet run
+     - pass: ``sys/wb_pull``
    * - SR-4
      - A reset of the bridge alone left the grants of its CompAck table, its
        accepted snoops and its local reads unanswered for ever, and the agents
@@ -177,7 +177,7 @@ Their status is updated as the tests land.
        with the bridge, release the locked lines and reset their credit
        counts, and the bridge comes up isolated.
      - ``sys/reset_bridge_alone`` (built later)
-     - not yet run
+     - not built: ``sys/reset_bridge_alone`` not written
    * - SR-5
      - One credit return per flit cannot return the three credits that each
        evicting read costs in the data direction, so efficiency would settle
@@ -185,4 +185,4 @@ Their status is updated as the tests land.
      - major
      - A trailer returns up to 7 credits of one VC in every sequenced flit.
      - ``sys/eff_evicting``
-     - not yet run
+     - pass on the link pair: ``link/eff_bi``; fails: ``sys/eff_evicting`` (listed)
