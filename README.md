@@ -97,12 +97,13 @@ The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs at depth 16, 18 and 21 pass | `make formal` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
 | full duo synthesis | cell count and timing | not completed | `make synth` |
+| deliberate test bugs (30 drawn) | every one caught, at most two waived | 26 caught, 1 waived, 3 survive | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
 ## Known issues
 
-- Link slot efficiency on the system is 66.7 %, below the 85 % target. In the data direction every line is followed by a credit flit, because the inbound tracker hands the link one line every three cycles. The link pair alone reaches 85.7 % with back-invalidations.
+- Link slot efficiency on the system is 66.7 %, below the 85 % target. In the data direction every line is followed by a credit flit. The link transmitter sends a credit flit only when no data is ready, so the data supply (the inbound tracker's path from the home agent to the link) is the suspect; it is not yet traced. The link pair alone reaches 85.7 % with back-invalidations.
 - System tests failing on the RTL (listed as known in `dv/sys/tests.txt`): `dr2_pin_inflight`, `dr7_evict_stress` and `evict_vs_wb` stop on the export snoop checker `a_fab_req_hold` (a stalled fabric request changes); `class_out_of_credit`, `random_bit_errors`, `platform_reset_traffic`, `random_mix_101` and `random_mix_202` stop on the inbound tracker checker `a_link_rsp_hold`; `dr8_wb_cross_snoop` and `random_mix_303` hang after the fabric port drops a WbGo-related data beat for an inbound writeback entry (ERR_NO_ENTRY).
 - Deadlock found by reasoning, not fixed: a self-snoop looks the filter up only when an eviction entry is free, so 32 evictions waiting for WbGo of lines held by proxy reads can block each other.
 - Race found by a directed test, not fixed: the pin release of a stale writeback writes back the filter entry it read and can undo a concurrent foreign snoop's write (`inbound/wb_stale_release_race`, known).
@@ -118,5 +119,5 @@ The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16
 - Latencies above budget: the link adds the PHY latency plus 6 cycles (budget 16 in total at a 12-cycle PHY), and the outbound path from the fabric to the link takes 6 cycles (budget 4).
 - LINK_DATA_FIRST, LINK_SLOTS and LINK_REPLAYED are not built and answer with PSLVERR.
 - `sfx_export_snoop.sv` and `sfx_in_tracker.sv` are over 600 lines of logic. Error ports report one event per cycle, so a second event in the same cycle is lost.
-- Mutants that survive their test (listed in `dv/mutants/survivors.tsv`): each needs a new test. One mutant (m22) is waived with its reason in `dv/mutants/waivers.tsv`.
+- Mutants m20, m23 (export snoop engine) and m30 (link switch) survive every test tried and need new tests (`dv/mutants/survivors.tsv`). Mutant m22 is waived with its reason in `dv/mutants/waivers.tsv`.
 - CI takes about 15 minutes for lint, elab and test and about 15 more for the mutants on 8 cores, above the ten-minute aim, mostly for the system testbench's Verilator build.
