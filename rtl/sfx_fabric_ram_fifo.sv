@@ -1,4 +1,4 @@
-// FIFO whose storage sits in a 1R1W RAM, with a two-entry output stage.
+// FIFO whose storage sits in a 1R1W RAM, with a three-entry output stage.
 module sfx_fabric_ram_fifo #(
     parameter type T = logic,
     parameter int DEPTH = 16,
@@ -18,7 +18,10 @@ module sfx_fabric_ram_fifo #(
   localparam int WIDTH = $bits(T);
   localparam int SIDE_W = WIDTH - RAM_W;
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int OUT_DEPTH = 2;
+  // The read decision counts the read in flight but not this cycle's pop, so
+  // two output slots pass only two beats in three cycles. Three keep one beat
+  // per cycle without a path from out_ready to the RAM read enable.
+  localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   logic [PTR_W-1:0] write_ptr;
