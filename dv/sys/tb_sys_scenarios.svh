@@ -401,15 +401,35 @@ function automatic void crc_self_test();
 endfunction
 
 // TEST SELECTION
+// Every test body runs in an initial process of its own, started once bring-up
+// is over. Verilator inlines every task into the process that calls it, and
+// one process per test keeps the generated C++ in pieces that compile in
+// parallel.
+string test_name;
+int test_cycles;
+bit test_go = 0;
+int test_claims = 0;
+bit test_body_done = 0;
+
+`define SYS_TESTS(NAMES, BODY) \
+  initial begin \
+    wait (test_go); \
+    if (test_name inside NAMES) begin \
+      test_claims++; \
+      BODY; \
+      test_body_done = 1; \
+    end \
+  end
+
+`define SYS_TEST(NAME, BODY) `SYS_TESTS({NAME}, BODY)
+
 initial begin
-  string test;
   int seed;
-  int cycles;
   ref_model = new();
   for (int s = 0; s < SOCKETS; s++) fabric[s] = new(s, ref_model);
-  if (!$value$plusargs("test=%s", test)) test = "random_mix";
+  if (!$value$plusargs("test=%s", test_name)) test_name = "random_mix";
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
-  if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+  if (!$value$plusargs("cycles=%d", test_cycles)) test_cycles = 20000;
   if ($value$plusargs("phy_latency=%d", tb_phy_cfg::latency)) ;
   if ($value$plusargs("error_ppm=%d", tb_phy_cfg::error_ppm)) ;
   if ($value$plusargs("verbose=%d", tb_cfg::verbose)) ;
@@ -425,7 +445,7 @@ initial begin
   // bound. Tests whose requesters never share a line use N_R = 1 and N_H = 0.
   if (tb_phy_cfg::error_ppm != 0) tb_cfg::request_bound = 38764680;
   else if (tb_phy_cfg::latency > 12) tb_cfg::request_bound = 3728680;
-  if (test == "eff_fresh" || test == "eff_evicting" || test == "skew_16") tb_cfg::request_bound = 24964;
+  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16"}) tb_cfg::request_bound = 24964;
   // The bound checkers are switched off only to measure a figure past an
   // RTL assertion, and such a run never passes.
   if ($test$plusargs("rtl_asserts_off")) begin
@@ -433,42 +453,38 @@ initial begin
     $assertoff;
   end
   crc_self_test();
-  $display("test %s seed %0d", test, seed);
+  $display("test %s seed %0d", test_name, seed);
   do_reset(1, 10);
   bring_up();
-  case (test)
-    "rd_shared_remote": test_rd_shared_remote();
-    "rd_own_remote": test_rd_own_remote();
-    "upgrade_remote": test_upgrade_remote();
-    "wb_remote": test_wb_remote();
-    "dr6_owner_writeback": test_dr6_owner_writeback();
-    "home_snoop_remote_owner": test_home_snoop_remote_owner();
-    "err_unmapped": test_err_unmapped();
-    "same_line_burst": test_same_line_burst();
-    "dr1_retire_same_cycle": test_dr1(-4, 4);
-    "dr1_retire_cycle_before": test_dr1(-12, -3);
-    "dr2_pin_inflight": test_dr2_pin_inflight(cycles);
-    "dr7_evict_stress": test_dr7_evict_stress(cycles);
-    "dr8_wb_cross_snoop": test_dr8_wb_cross_snoop(cycles);
-    "evict_vs_wb": test_evict_vs_wb(cycles);
-    "filter_stale_tag": test_filter_stale_tag(cycles);
-    "wb_pull": test_wb_pull();
-    "snoop_cross_upgrade": test_snoop_cross_upgrade(cycles);
-    "evict_race_read": test_evict_race_read(cycles);
-    "class_out_of_credit": test_class_out_of_credit(cycles);
-    "random_bit_errors": test_random_mix(cycles);
-    "platform_reset_traffic": test_platform_reset_traffic(cycles);
-    "random_mix", "random_mix_101", "random_mix_202", "random_mix_303": test_random_mix(cycles);
-    "eff_fresh", "eff_max_latency": begin
-      saturating_reads(0, -1);
-      measure_efficiency(test, 0);
-    end
-    "eff_evicting": begin
-      saturating_reads(1, -1);
-      measure_efficiency(test, 1);
-    end
-    "skew_16": test_skew(100);
-    default: $fatal(1, "unknown test %s", test);
-  endcase
+  test_go = 1;
+  @(posedge clk);
+  if (test_claims == 0) $fatal(1, "unknown test %s", test_name);
+  wait (test_body_done);
   finish_test(tb_cfg::drain_limit);
 end
+
+`SYS_TEST("rd_shared_remote", test_rd_shared_remote())
+`SYS_TEST("rd_own_remote", test_rd_own_remote())
+`SYS_TEST("upgrade_remote", test_upgrade_remote())
+`SYS_TEST("wb_remote", test_wb_remote())
+`SYS_TEST("dr6_owner_writeback", test_dr6_owner_writeback())
+`SYS_TEST("home_snoop_remote_owner", test_home_snoop_remote_owner())
+`SYS_TEST("err_unmapped", test_err_unmapped())
+`SYS_TEST("same_line_burst", test_same_line_burst())
+`SYS_TEST("dr1_retire_same_cycle", test_dr1(-4, 4))
+`SYS_TEST("dr1_retire_cycle_before", test_dr1(-12, -3))
+`SYS_TEST("dr2_pin_inflight", test_dr2_pin_inflight(test_cycles))
+`SYS_TEST("dr7_evict_stress", test_dr7_evict_stress(test_cycles))
+`SYS_TEST("dr8_wb_cross_snoop", test_dr8_wb_cross_snoop(test_cycles))
+`SYS_TEST("evict_vs_wb", test_evict_vs_wb(test_cycles))
+`SYS_TEST("filter_stale_tag", test_filter_stale_tag(test_cycles))
+`SYS_TEST("wb_pull", test_wb_pull())
+`SYS_TEST("snoop_cross_upgrade", test_snoop_cross_upgrade(test_cycles))
+`SYS_TEST("evict_race_read", test_evict_race_read(test_cycles))
+`SYS_TEST("class_out_of_credit", test_class_out_of_credit(test_cycles))
+`SYS_TEST("random_bit_errors", test_random_mix(test_cycles))
+`SYS_TEST("platform_reset_traffic", test_platform_reset_traffic(test_cycles))
+`SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303"}, test_random_mix(test_cycles))
+`SYS_TESTS({"eff_fresh", "eff_max_latency"}, begin saturating_reads(0, -1); measure_efficiency(test_name, 0); end)
+`SYS_TEST("eff_evicting", begin saturating_reads(1, -1); measure_efficiency(test_name, 1); end)
+`SYS_TEST("skew_16", test_skew(100))

@@ -103,6 +103,24 @@ function automatic bit all_idle();
   return 1;
 endfunction
 
+// Tasks are inlined at every call, so the hang report with its register
+// reads runs in a process of its own and wait_idle only hands it the phase.
+bit hang_seen = 0;
+string hang_what;
+int hang_limit;
+
+initial begin
+  wait (hang_seen);
+  for (int s = 0; s < SOCKETS; s++)
+    for (int a = 0; a < REQUESTERS; a++)
+      if (!agent(s, a).idle() || agent(s, a).script.size() != 0 || agent(s, a).budget != 0)
+        $display("agent %0d/%0d: %0d misses open, %0d writebacks, %0d script ops, budget %0d", s, a,
+                 agent(s, a).miss.size(), agent(s, a).wb.size(), agent(s, a).script.size(), agent(s, a).budget);
+  show_link_summary();
+  show_error_log();
+  $fatal(1, "[%0d] %s: not idle after %0d cycles", tb_cfg::now, hang_what, hang_limit);
+end
+
 task automatic wait_idle(input int limit, input string what);
   int waited;
   waited = 0;
@@ -110,14 +128,10 @@ task automatic wait_idle(input int limit, input string what);
     @(posedge clk);
     waited++;
     if (waited > limit) begin
-      for (int s = 0; s < SOCKETS; s++)
-        for (int a = 0; a < REQUESTERS; a++)
-          if (!agent(s, a).idle() || agent(s, a).script.size() != 0 || agent(s, a).budget != 0)
-            $display("agent %0d/%0d: %0d misses open, %0d writebacks, %0d script ops, budget %0d", s, a,
-                     agent(s, a).miss.size(), agent(s, a).wb.size(), agent(s, a).script.size(), agent(s, a).budget);
-      show_link_summary();
-      show_error_log();
-      $fatal(1, "[%0d] %s: not idle after %0d cycles", tb_cfg::now, what, limit);
+      hang_what = what;
+      hang_limit = limit;
+      hang_seen = 1;
+      forever @(posedge clk);
     end
   end
 endtask
