@@ -611,10 +611,27 @@ On LCTL_REPLAY_REQ(n) the transmitter resends every unacknowledged flit from
 fields, except a fresh ``ack`` and a recomputed CRC. A request for the next
 number to be sent, or for a number outside the unacknowledged window, needs no
 resend and is ignored. A new request during a replay restarts the replay from
-its own number. Each buffer slot counts how often its flit was resent, and the
-count starts at zero when the slot is written. When a resend would make a
-flit's count exceed ``REPLAY_LIMIT`` (default 8), the transmitter raises a fatal
-link error instead.
+its own number.
+
+A flit that is lost whole, with no sequenced flit behind it, leaves the receiver
+nothing to detect. The transmitter therefore keeps an ack time-out of 112 cycles
+(``ACK_TIMEOUT``, twice the round trip of 2 x ``PHY_LATENCY_MAX`` + 8 cycles).
+It counts the cycles in which the link is enabled, no replay is being sent and
+the oldest unacknowledged flit keeps its number, and it starts again from zero
+when the replay buffer is empty, when an ack frees the oldest flit and when a
+replay starts. When the count reaches 112, the transmitter resends from the
+oldest unacknowledged flit exactly as if it had received a replay request for
+it. The receiver drops the copies that it has already accepted, as it drops any
+sequenced flit with an unexpected number, and does not request a replay for
+them.
+
+The request flit carries the ack just below the number it names, so every
+replay, requested or timed out, starts at the oldest unacknowledged flit. The
+transmitter counts the replays that start at that flit, and the count returns
+to zero when an ack frees it. Flits that are resent only because an older flit
+was lost are not counted. When a replay would make the count exceed
+``REPLAY_LIMIT`` (default 8), the transmitter raises a fatal link error instead
+of sending it.
 
 Credit returns in a replayed flit are the original ones. The receiver counts a
 credit only when it accepts the flit in order, so no credit is lost or counted
@@ -1151,6 +1168,10 @@ A few rules settle races in the handshake:
 * A request is declined only by an LCTL_PM_NAK that carries its own target.
 * A committed responder backs out when it receives a request or an
   acknowledgement for another state.
+* A committed initiator that receives LCTL_PM_REQ backs out and answers
+  LCTL_PM_NAK, because the peer has left its committed state (on a late
+  LCTL_PM_NAK that confirmed an earlier withdrawal, for example) and the PHY
+  cannot enter.
 * Only local work restarts the idle count. A wake from the peer does not, so a
   link in standby can still reach ``SLEEP_IDLE`` and move on to sleep.
 * The link ignores ``phy_pm_ack`` in the cycle after it changes ``phy_pm_req``.

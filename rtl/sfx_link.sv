@@ -413,6 +413,14 @@ module sfx_link
             pm_req_next  = PM_ACTIVE;
             idle_restart = 1'b1;
           end
+        end else if (rx_pm_req) begin
+          // A request reaching a committed initiator means that the peer has
+          // backed out, for example on a late NAK, so the PHY cannot enter.
+          pm_send_set   = 1'b1;
+          pm_send_state = pm_rx_state;
+          pm_fsm_next   = PM_ST_WAKE;
+          pm_req_next   = PM_ACTIVE;
+          idle_restart  = 1'b1;
         end else if (rx_pm_ack && !pm_initiator && pm_rx_state != pm_target) begin
           pm_fsm_next  = PM_ST_WAKE;
           pm_req_next  = PM_ACTIVE;

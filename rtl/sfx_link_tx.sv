@@ -2,7 +2,8 @@
 module sfx_link_tx
   import sfx_pkg::*;
 #(
-    parameter int SOCKETS = 2
+    parameter int SOCKETS = 2,
+    parameter int ACK_TIMEOUT = 2 * (2 * PHY_LATENCY_MAX + 8)  // cycles
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -54,7 +55,8 @@ module sfx_link_tx
   localparam int TAKE_W = 2;
   localparam int TOTAL_W = 4;  // sum of three counts of up to 3
   localparam int SLOT_W = $clog2(REPLAY_DEPTH);
-  localparam int REPLAY_COUNT_W = 8;
+  localparam int REPLAY_COUNT_W = 9;  // counts up to a limit of 255 plus one
+  localparam int ACK_TIMER_W = $clog2(ACK_TIMEOUT + 1);
   localparam int BI_TIMER_W = 8;
   localparam logic [CREDIT_COUNT_W-1:0] CREDIT_COUNT_MAX = '1;
 
@@ -108,12 +110,17 @@ module sfx_link_tx
   logic room_one;
   logic room_two;
   logic ack_advance;
+  logic ack_moved;  // the oldest unacknowledged flit changes
 
   logic replay_active;
   logic [SEQ_W-1:0] replay_ptr;
   logic replay_request;
-  logic [REPLAY_COUNT_W-1:0] replay_count[REPLAY_DEPTH];
+  logic replay_start;
+  logic [SEQ_W-1:0] replay_start_seq;
+  logic [REPLAY_COUNT_W-1:0] replay_count;  // replays from the oldest unacknowledged flit
   logic replay_over;
+  logic [ACK_TIMER_W-1:0] ack_timer;
+  logic ack_timeout;
 
   logic beat1_due;
   logic control_turn;  // a control flit waited through the last line
@@ -249,10 +256,35 @@ module sfx_link_tx
   assign room_two = window_used < SEQ_W'(REPLAY_DEPTH - 1);
 
   assign ack_advance = ctl.peer_ack_valid && (ctl.peer_ack - acked_seq) <= window_used;
+  assign ack_moved = ack_advance && ctl.peer_ack != acked_seq;
 
   // A request for next_seq names nothing unsent and is ignored.
   assign replay_request = ctl.peer_replay_valid &&
       (ctl.peer_replay_seq - acked_seq - SEQ_W'(1)) < window_used;
+
+  // ---------------------------------------------------------------------------
+  // ACK TIME-OUT
+  // ---------------------------------------------------------------------------
+  // A lost flit with nothing sequenced behind it leaves the receiver no gap to
+  // see, so the transmitter resends from the oldest flit when no ack has come
+  // back for ACK_TIMEOUT cycles. The timer is held during a replay, because
+  // every replay starts with the oldest flit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_timer <= '0;
+    end else if (window_used == '0 || ack_moved || replay_active || replay_start) begin
+      ack_timer <= '0;
+    end else if (enable) begin
+      ack_timer <= ack_timer + ACK_TIMER_W'(1);
+    end
+  end
+
+  assign ack_timeout = ack_timer == ACK_TIMER_W'(ACK_TIMEOUT);
+
+  // A request flit carries the ack just below the number it names, so every
+  // replay starts at the oldest unacknowledged flit and one count serves.
+  assign replay_start = replay_request || ack_timeout;
+  assign replay_start_seq = replay_request ? ctl.peer_replay_seq : acked_seq + SEQ_W'(1);
 
   // ---------------------------------------------------------------------------
   // HEADER PACKING
@@ -370,7 +402,7 @@ module sfx_link_tx
   // The second data flit of a line goes first, so a replay or a link flit
   // never splits a line on the wire. Between lines data and control
   // alternate when both are ready, to avoid starving headers.
-  assign replay_over = replay_count[replay_ptr[SLOT_W-1:0]] >= replay_limit;
+  assign replay_over = replay_count > REPLAY_COUNT_W'(replay_limit);
 
   always_comb begin
     send_beat1 = 1'b0;
@@ -515,9 +547,9 @@ module sfx_link_tx
         acked_seq <= ctl.peer_ack;
       end
 
-      if (replay_request) begin
+      if (replay_start) begin
         replay_active <= 1'b1;
-        replay_ptr    <= ctl.peer_replay_seq;
+        replay_ptr    <= replay_start_seq;
       end else if (send_replay) begin
         replay_ptr <= replay_ptr + SEQ_W'(1);
         if (replay_ptr + SEQ_W'(1) == next_seq) begin
@@ -549,16 +581,18 @@ module sfx_link_tx
     end
   end
 
+  // REPLAY COUNT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < REPLAY_DEPTH; i++) begin
-        replay_count[i] <= '0;
+      replay_count <= '0;
+    end else if (replay_start) begin
+      if (ack_moved) begin
+        replay_count <= REPLAY_COUNT_W'(1);
+      end else if (replay_count != '1) begin
+        replay_count <= replay_count + REPLAY_COUNT_W'(1);
       end
-    end else if (send_new) begin
-      replay_count[next_seq[SLOT_W-1:0]] <= '0;
-    end else if (send_replay) begin
-      replay_count[replay_ptr[SLOT_W-1:0]] <= replay_count[replay_ptr[SLOT_W-1:0]] +
-          REPLAY_COUNT_W'(1);
+    end else if (ack_moved) begin
+      replay_count <= '0;
     end
   end
 

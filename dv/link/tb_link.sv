@@ -29,6 +29,8 @@ module tb_link;
   int err_mask = 0;  // classes that get bit errors
   int err_rate = 0;  // one flit in err_rate of those classes, 0 for none
   int drop_rate = 0;  // one flit in drop_rate dropped, 0 for none
+  int drop_last_mask = 0;  // classes whose last sequenced flit before an idle flit is dropped
+  int drop_last_rate = 0;  // one such flit in drop_last_rate, 0 for none
   int bi_percent = 30;
   int replay_limit_cfg = 8;
   int bi_timeout_cfg = 16;
@@ -385,6 +387,10 @@ module tb_link;
 
   int latency_min[VCS] = '{1000000, 1000000, 1000000, 1000000};
 
+  function automatic int max_long(int a, longint b);
+    return (longint'(a) > b) ? a : int'(b);
+  endfunction
+
   function automatic int min_int(int a, int b);
     return a < b ? a : b;
   endfunction
@@ -571,14 +577,30 @@ module tb_link;
   int pm_err_rate = 0;  // one in pm_err_rate of those flits
   int pm_corrupted[SIDES][8];
   int pm_err_next[8];  // corrupt the next flits of a handshake kind, either side
+  int dropped_last[SIDES][CLASSES];  // last flits of a burst dropped, by class
+  logic last_entry_kept[SIDES];  // the flit that entered the pipe last cycle was kept
+  int last_entry_class[SIDES];
+  logic last_entry_sequenced[SIDES];  // and sent for the first time
 
+  // A sequenced flit followed by an idle flit is the last of its burst. It is
+  // still in the pipe one cycle later, so it can be taken out there. Only
+  // first sends are dropped, so that the resend gets through.
   always @(posedge clk) begin
     flit_t flit;
     logic valid;
+    logic drop_previous;
     int bit_index;
     for (int s = 0; s < SIDES; s++) begin
       flit  = phy_tx_flit[s];
       valid = phy_tx_valid[s] && lanes_on;
+      drop_previous = 1'b0;
+      if (rst_n && inject_on && drop_last_rate > 0 && latency > 1 && valid &&
+          flit.trailer.kind == FLIT_IDLE && last_entry_kept[s] && last_entry_sequenced[s] &&
+          drop_last_mask[last_entry_class[s]] && $urandom_range(1, drop_last_rate) == 1) begin
+        drop_previous = 1'b1;
+        dropped_last[s][last_entry_class[s]]++;
+        dropped[s]++;
+      end
       if (rst_n && phy_tx_valid[s] && !lanes_on) begin
         fail($sformatf("side %0d: flit offered while the PHY is in standby or sleep", s));
       end
@@ -611,7 +633,14 @@ module tb_link;
         valid = 1'b0;
         dropped[s]++;
       end
-      pipe_valid[s]   <= {pipe_valid[s][LATENCY_MAX-2:0], valid && rst_n};
+      last_entry_kept[s] <= valid && rst_n;
+      last_entry_class[s] <= flit_class(phy_tx_flit[s]);
+      last_entry_sequenced[s] <= (phy_tx_flit[s].trailer.kind == FLIT_DATA ||
+          phy_tx_flit[s].trailer.kind == FLIT_CONTROL) &&
+          phy_tx_flit[s].trailer.seq == next_new_seq[s];
+      pipe_valid[s] <= {
+        pipe_valid[s][LATENCY_MAX-2:1], pipe_valid[s][0] && !drop_previous, valid && rst_n
+      };
       pipe_flit[s][0] <= flit;
       for (int i = 1; i < LATENCY_MAX; i++) pipe_flit[s][i] <= pipe_flit[s][i-1];
     end
@@ -635,6 +664,10 @@ module tb_link;
   flit_t last_beat0[SIDES];
   int new_flits[SIDES][CLASSES];
   int replayed[SIDES];
+  logic [SEQ_W-1:0] watched_seq = '0;  // side 0 flit whose resends are counted
+  longint watched_from = -1;
+  int watched_resends = 0;
+  longint first_send_cycle[SIDES][REPLAY_DEPTH * 2];
   int lines_checked[SIDES];
   int flits_by_headers[SIDES][HDRS_PER_FLIT+1];
   int flits_three_mixed[SIDES];
@@ -692,6 +725,7 @@ module tb_link;
             if (flit.trailer.seq == next_new_seq[s]) begin
               is_new = 1'b1;
               next_new_seq[s] <= next_new_seq[s] + 1'b1;
+              first_send_cycle[s][flit.trailer.seq] = cycle;
               first_copy[s][flit.trailer.seq] = flit;
               new_flits[s][flit_class(flit)]++;
               if (flit.trailer.credit_vc == VC_REQ && flit.trailer.credit_count != 0 &&
@@ -700,6 +734,7 @@ module tb_link;
               end
             end else begin
               replayed[s]++;
+              if (s == 0 && watched_from >= 0 && flit.trailer.seq == watched_seq) watched_resends++;
               if ({flit.trailer[31:16], flit.trailer[8:0], flit.payload} !=
                   {first_copy[s][flit.trailer.seq].trailer[31:16],
                    first_copy[s][flit.trailer.seq].trailer[8:0],
@@ -819,14 +854,31 @@ module tb_link;
   int credits_returned[SIDES][VCS];  // returned by the sending side
   int ref_bad[SIDES];  // bad flits that reached the receiver of this side
   int good_replay_requests[SIDES];  // received by this side
+  logic [SEQ_W-1:0] ref_acked[SIDES];  // last ack that reached this side
+  int ack_wait_max[SIDES];  // longest wait from a first send to its ack at the PHY
 
   always @(posedge clk) begin
     flit_t flit;
+    logic [SEQ_W-1:0] step;
     if (!rst_n) begin
-      for (int s = 0; s < SIDES; s++) ref_expected[s] <= '0;
+      for (int s = 0; s < SIDES; s++) begin
+        ref_expected[s] <= '0;
+        ref_acked[s] = '1;
+      end
     end else begin
       for (int s = 0; s < SIDES; s++) begin
         flit = phy_rx_flit[s];
+        if (phy_rx_valid[s] && !fatal[s] && !isolated[s] && link_up[s] &&
+            flit.trailer.crc == flit_crc(flit)) begin
+          step = flit.trailer.ack - ref_acked[s];
+          if (step != '0 && step <= SEQ_W'(REPLAY_DEPTH)) begin
+            for (int k = 1; k <= int'(step); k++) begin
+              ack_wait_max[s] = max_long(ack_wait_max[s],
+                                         cycle - first_send_cycle[s][SEQ_W'(ref_acked[s] + SEQ_W'(k))]);
+            end
+            ref_acked[s] = flit.trailer.ack;
+          end
+        end
         if (phy_rx_valid[s] && !fatal[s] && !isolated[s] && link_up[s]) begin
           if (flit.trailer.crc != flit_crc(flit)) begin
             ref_bad[s]++;
@@ -928,6 +980,7 @@ module tb_link;
       end
       if (cycle - start > limit) begin
         $display("drain: busy %b, traffic done %0d", busy, traffic_done());
+        show_state();
         $fatal(1, "watchdog: link did not drain within %0d cycles", limit);
       end
     end
@@ -990,7 +1043,24 @@ module tb_link;
     $display("replayed A %0d B %0d, injected A %p B %p, dropped A %0d B %0d, lines %0d %0d",
              replayed[0], replayed[1], injected[0], injected[1], dropped[0], dropped[1],
              lines_checked[0], lines_checked[1]);
+    $display("longest wait from a first send to its ack at the PHY: A %0d B %0d cycles",
+             ack_wait_max[0], ack_wait_max[1]);
+    // Without errors nothing is resent, so the ack time-out never fires early.
+    if (errors_made() == 0 && replayed[0] + replayed[1] != 0) begin
+      fail($sformatf("%0d flits resent with no flit corrupted or dropped", replayed[0] + replayed[1]
+           ));
+    end
   endtask
+
+  function automatic int errors_made();
+    int total;
+    total = dropped[0] + dropped[1];
+    for (int s = 0; s < SIDES; s++) begin
+      for (int c = 0; c < CLASSES; c++) total += injected[s][c];
+      for (int k = 0; k < 8; k++) total += pm_corrupted[s][k];
+    end
+    return total;
+  endfunction
 
   function automatic int g_side_credit(int s, int v);
     if (s == 0) return int'(g_side[0].u_link.u_tx.credit[v]);
@@ -1007,6 +1077,9 @@ module tb_link;
   endtask
 
   function automatic void show_state();
+    $display("power states %0d %0d, transmitters busy %b %b, receivers busy %b %b",
+             g_side[0].u_link.pm_fsm, g_side[1].u_link.pm_fsm, g_side[0].u_link.tx_busy,
+             g_side[1].u_link.tx_busy, g_side[0].u_link.rx_busy, g_side[1].u_link.rx_busy);
     for (int s = 0; s < SIDES; s++) begin
       $display("side %0d: busy %b fatal %b to_generate %p sent %p received %p", s, busy[s],
                fatal[s], to_generate[s], sent[s], received[s]);
@@ -1274,6 +1347,37 @@ module tb_link;
     if (drop_rate > 0 && dropped[0] + dropped[1] == 0) fail("no flit was dropped");
   endtask
 
+  // Bursts whose last flit is lost whole, so no gap or bad CRC shows it. The
+  // last flit is data, a control flit with headers or a credit flit, by round.
+  task automatic test_drop_last();
+    reset_dut();
+    wait_cycles(400);
+    inject_on = 1'b1;
+    for (int round = 0; round < 60; round++) begin
+      case (round % 3)
+        0: to_generate[0][VC_DAT] = 2 * $urandom_range(1, 6);
+        1: to_generate[0][$urandom_range(0, HDR_VCS-1)] = $urandom_range(1, 7);
+        default: to_generate[1][VC_RSP] = $urandom_range(1, 7);
+      endcase
+      traffic_on = 1'b1;
+      drain(5000);
+      inject_on = 1'b1;
+      wait_cycles($urandom_range(0, 150));
+    end
+    inject_on = 1'b0;
+    wait_cycles(500);
+    final_checks();
+    $display("last flits dropped, side 0: data %0d control %0d credit %0d, side 1: credit %0d",
+             dropped_last[0][CLASS_DATA], dropped_last[0][CLASS_CONTROL],
+             dropped_last[0][CLASS_CREDIT], dropped_last[1][CLASS_CREDIT]);
+    for (int c = CLASS_CONTROL; c < CLASSES; c++) begin
+      if (drop_last_mask[c] && c != CLASS_LINK && dropped_last[0][c] == 0) begin
+        fail($sformatf("no last flit of class %0d dropped", c));
+      end
+    end
+    if (replayed[0] == 0) fail("no flit was resent");
+  endtask
+
   // Saturating one-way data: every slot of the sender must carry a new data flit.
   task automatic test_saturation(logic with_bi, int target_percent);
     int percent;
@@ -1327,17 +1431,23 @@ module tb_link;
     wait_cycles(50);
     start_random(100000);
     wait_cycles(1500);
+    @(negedge clk);
     corrupt_all_from[0] = int'(cycle);
+    watched_seq = next_new_seq[0];
+    watched_from = cycle;
     while (!fatal[0] && cycle < corrupt_all_from[0] + 5000) @(posedge clk);
+    // Every replay starts at the first corrupted flit, so it is resent once
+    // per replay within the limit, and the replay after them is refused.
     if (!fatal[0]) begin
       fail("no fatal error after the replay limit");
     end else begin
-      $display("fatal after %0d replay requests", good_replay_requests[0]);
-      if (good_replay_requests[0] != replay_limit_cfg + 1) begin
+      $display("fatal after %0d resends of seq %0d, %0d replay requests received",
+               watched_resends, watched_seq, good_replay_requests[0]);
+      if (watched_resends != replay_limit_cfg) begin
         fail($sformatf(
-             "fatal after %0d replay requests, expected %0d",
-             good_replay_requests[0],
-             replay_limit_cfg + 1
+             "fatal after %0d resends of the oldest flit, expected %0d",
+             watched_resends,
+             replay_limit_cfg
              ));
       end
     end
@@ -2189,6 +2299,50 @@ module tb_link;
   int sw_checked;
   logic sw_line_open[2] = '{1'b0, 1'b0};
 
+  function automatic socket_t sw_peer_socket();
+    return socket_t'(SOCKETS - 1) - sw_socket_id;
+  endfunction
+
+  // A message offered to the link stays offered and unchanged until taken,
+  // and the second flit of a line follows the first from the same source.
+  logic sw_rsp_stalled = 1'b0;
+  logic sw_dat_stalled = 1'b0;
+  link_msg_t sw_rsp_stalled_msg;
+  link_dat_t sw_dat_stalled_dat;
+  logic sw_mid_line = 1'b0;
+  link_dat_t sw_line_first;
+  int sw_lines = 0;
+  int sw_stalls = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !switch_on) begin
+      sw_rsp_stalled <= 1'b0;
+      sw_dat_stalled <= 1'b0;
+      sw_mid_line    <= 1'b0;
+    end else begin
+      if (sw_rsp_stalled && (!sw_tx_rsp_valid[0] || sw_tx_rsp[0] != sw_rsp_stalled_msg)) begin
+        fail("switch: link RSP changed before it was taken");
+      end
+      if (sw_dat_stalled && (!sw_tx_dat_valid[0] || sw_tx_dat[0] != sw_dat_stalled_dat)) begin
+        fail("switch: link data changed before it was taken");
+      end
+      sw_rsp_stalled <= sw_tx_rsp_valid[0] && !sw_tx_rsp_ready[0];
+      sw_dat_stalled <= sw_tx_dat_valid[0] && !sw_tx_dat_ready[0];
+      sw_rsp_stalled_msg <= sw_tx_rsp[0];
+      sw_dat_stalled_dat <= sw_tx_dat[0];
+      if (sw_tx_dat_valid[0] && !sw_tx_dat_ready[0]) sw_stalls++;
+      if (sw_tx_dat_valid[0] && sw_tx_dat_ready[0]) begin
+        if (sw_mid_line && !(sw_tx_dat[0].beat && sw_tx_dat[0].data[0] == sw_line_first.data[0] &&
+                             sw_tx_dat[0].tag == sw_line_first.tag)) begin
+          fail("switch: a line was split on the link");
+        end
+        if (sw_mid_line) sw_lines++;
+        sw_mid_line   <= !sw_tx_dat[0].beat;
+        sw_line_first <= sw_tx_dat[0];
+      end
+    end
+  end
+
   function automatic void sw_check_msg(int queue, link_msg_t got, string where);
     link_msg_t want;
     if (sw_expect_msg[queue].size() == 0) begin
@@ -2239,22 +2393,30 @@ module tb_link;
         else if (sw_tx_dat[0] != sw_expect_dat[want].pop_front()) fail("switch: link data differs");
         sw_checked++;
       end
+      // A message for a socket that the build does not have would wait
+      // forever, so the units address the peer only.
       if (!sw_ot_req.valid || sw_ot_req.ready) begin
+        msg = random_msg(VC_REQ, 1'b0);
+        msg.socket = sw_peer_socket();
         sw_ot_req.valid <= $urandom_range(0, 1);
-        sw_ot_req.data  <= random_msg(VC_REQ, 1'b0);
+        sw_ot_req.data  <= msg;
       end
       if (!sw_xs_snp.valid || sw_xs_snp.ready) begin
+        msg = random_msg(VC_SNP, 1'b1);
+        msg.socket = sw_peer_socket();
         sw_xs_snp.valid <= $urandom_range(0, 1);
-        sw_xs_snp.data  <= random_msg(VC_SNP, 1'b1);
+        sw_xs_snp.data  <= msg;
       end
       if (!sw_ot_rsp.valid || sw_ot_rsp.ready) begin
         msg = random_msg(VC_RSP, 1'b0);
+        msg.socket = sw_peer_socket();
         msg.src_tag.space = TAG_OUT;
         sw_ot_rsp.valid <= $urandom_range(0, 1);
         sw_ot_rsp.data  <= msg;
       end
       if (!sw_it_rsp.valid || sw_it_rsp.ready) begin
         msg = random_msg(VC_RSP, 1'b0);
+        msg.socket = sw_peer_socket();
         msg.src_tag.space = TAG_IN;
         sw_it_rsp.valid <= $urandom_range(0, 1);
         sw_it_rsp.data  <= msg;
@@ -2274,6 +2436,7 @@ module tb_link;
             dat.tag  = tag_t'($urandom);
           end
           dat.data = {$urandom, 1'(u)};
+          dat.socket = sw_peer_socket();
           if (u == 0) begin
             sw_ot_dat.valid <= $urandom_range(0, 1);
             sw_ot_dat.data  <= dat;
@@ -2380,8 +2543,10 @@ module tb_link;
       reset_dut();
       wait_cycles(5000);
     end
-    $display("switch: %0d messages checked", sw_checked);
+    $display("switch: %0d messages checked, %0d lines and %0d stalled flits on the link",
+             sw_checked, sw_lines, sw_stalls);
     if (sw_checked < 10000) fail("switch: too few messages checked");
+    if (sw_lines < 1000) fail("switch: too few lines sent to the link");
   endtask
 
   // CRC unit under direct test
@@ -2402,6 +2567,8 @@ module tb_link;
     void'($value$plusargs("err_mask=%d", err_mask));
     void'($value$plusargs("err_rate=%d", err_rate));
     void'($value$plusargs("drop_rate=%d", drop_rate));
+    void'($value$plusargs("drop_last_mask=%d", drop_last_mask));
+    void'($value$plusargs("drop_last_rate=%d", drop_last_rate));
     void'($value$plusargs("bi_percent=%d", bi_percent));
     void'($value$plusargs("filter_delay=%d", filter_delay));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -2434,6 +2601,7 @@ module tb_link;
       "credit_bit_errors", "credit_bit_errors_l5": test_replay(-1);
       "credit_conservation", "credit_conservation_l24": test_replay(-1);
       "replay_limit": test_replay_limit();
+      "drop_last", "drop_last_l24", "drop_last_pm": test_drop_last();
       "link_down": test_link_down();
       "isolated": test_isolated();
       "saturation": test_saturation(1'b0, 100);
@@ -2451,7 +2619,7 @@ module tb_link;
       "pm_residency_bursty": test_pm_residency_bursty();
       "pm_wake_fabric": test_pm_wake_fabric();
       "pm_counters": test_pm_counters();
-      "pm_random": test_pm_random();
+      "pm_random", "pm_random_3p3", "pm_random_3p3_l24": test_pm_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
