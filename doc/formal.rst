@@ -4,9 +4,9 @@ Formal proofs
 Design under proof
 ------------------
 
-The link proofs take the real transmitter and receiver (``sfx_link_tx``,
-``sfx_link_rx``) with their queues (``sfx_link_txq``, ``sfx_link_rxq``) and
-RAM wrappers, at product size: 304-bit flits, 7-bit sequence numbers, the
+The link proofs take the real transmitter and receiver (``sfx_link_tx`` with
+its packer, credit, replay and output parts, and ``sfx_link_rx``) with their
+queues (``sfx_link_txq``, ``sfx_link_rxq``) and RAM wrappers, at product size: 304-bit flits, 7-bit sequence numbers, the
 64-flit replay buffer and the duo credit counts. Two link ends are connected
 back to back in ``dv/formal/sfx_link_pair_fv.sv``. Side A sends numbered
 messages on all four VCs and side B returns acks, credits and replay
@@ -22,8 +22,8 @@ The harness adds no logic to the design. It keeps its own counts next to it:
 * the credit returns that B builds, and the ones that A should take, which
   are found from the channel (an intact flit with the next sequence number),
   not from the receiver;
-* how often a chosen sequence number was put on the wire since it was last
-  built.
+* how many replays began with a chosen sequence number while it was the
+  oldest unacknowledged flit, since it was last built.
 
 Properties
 ----------
@@ -54,8 +54,10 @@ each, followed by a drain that checks every message arrived).
        64 DAT). A never has more messages outstanding than B has slots.
      - ``a_credit_sum``, ``a_no_overrun``
    * - ``link_replay_limit``
-     - With ``REPLAY_LIMIT`` anywhere from 1 to 8, no flit is put on the wire
-       more than ``REPLAY_LIMIT`` + 1 times.
+     - With ``REPLAY_LIMIT`` anywhere from 1 to 8, no more than
+       ``REPLAY_LIMIT`` replays begin with one flit while it is the oldest
+       unacknowledged flit, whether requested or timed out. Resends of a flit
+       behind the one that was lost are not counted.
      - ``a_replay_limit``
    * - ``link_cover``
      - Reachability: a lost flit that carried a message is resent and taken in
@@ -83,7 +85,7 @@ undecided fails the target.
    * - ``link_order``
      - pass
      - 16
-     - 83 s
+     - 31 s
      - Losses and corruptions of message flits, drops of out-of-order flits
        and the first replay requests. A lost message flit is first taken
        again, after a replay, at step 19, so the delivery of a replayed
@@ -91,22 +93,22 @@ undecided fails the target.
    * - ``link_credit``
      - pass
      - 18
-     - 65 s
+     - 57 s
      - Initial credit grants, credit flits resent by a replay and duplicates
        dropped by the receiver (a duplicate that is counted twice fails at
        step 8).
    * - ``link_replay_limit``
      - pass
      - 21
-     - 40 s
-     - The limit is first hit at step 17, and one extra resend would show at
-       step 20.
+     - 18 s
+     - With the 4-cycle ack time-out the limit is first hit at step 11, and
+       one replay more than the limit would show at step 12.
    * - ``link_cover``
      - all reached
      - 30
-     - 69 s
-     - ``c_limit_hit`` and ``c_quiet_delivery`` at step 17, ``c_recovered``
-       at step 19.
+     - 46 s
+     - ``c_limit_hit`` at step 11, ``c_recovered`` at step 16 and
+       ``c_quiet_delivery`` at step 21.
 
 Deeper runs were tried. With ``yices`` the order proof spent more than two
 minutes on step 17 and the credit proof more than three minutes on step 18.
@@ -138,6 +140,10 @@ Abstractions
   back-invalidation flag of SNP messages.
 * The power handshake inputs are held off, so both ends stay active, and the
   link is enabled throughout.
+* The limit and cover tasks set the transmitter's ack time-out to 4 cycles
+  instead of 112, so that several timed-out replays of one flit fit into the
+  depth. The order and credit proofs keep 112 cycles, which lies beyond their
+  depth, so the time-out never acts in them.
 * Side B sends no messages of its own, so the B-to-A direction carries only
   credit flits, acks and replay requests.
 
@@ -146,19 +152,18 @@ Not proven
 
 * Progress (every message delivered within a bound once the channel stops
   making errors) is not proven. A replay request lost just before the channel
-  goes quiet is sent again only after the replay time-out of 128 cycles, so
-  the bound is at least that time-out plus a round trip, and a bounded run
+  goes quiet is answered only after the transmitter's ack time-out of 112
+  cycles or the receiver's replay time-out of 128 cycles, so the bound is at
+  least that time-out plus a round trip, and a bounded run
   would need a depth well above 128. The reachable depth is about 20. The
   harness holds the monitor (task ``progress`` of ``sfx_link.sby``, not run by
   ``make formal``), and the Verilator run checks after a drain that every
   message arrived, on random traffic only.
-* A flit that the channel loses whole, with no later sequenced flit behind
-  it, is never resent: the receiver finds a gap only from the next sequenced
-  flit, and the transmitter has no ack time-out. The Sfax-SCB interface
-  specification (section Sequence numbers, acknowledgements and replay)
-  describes recovery from flits with a bad CRC and does not say what happens
-  to a flit that is lost whole. The safety proofs above include such losses.
-  The hang was found by reasoning and has not been run as a test.
+* Recovery of a flit that the channel loses whole, with no later sequenced
+  flit behind it, rests on the transmitter's ack time-out (Sfax-SCB interface
+  specification, section Sequence numbers, acknowledgements and replay). It is
+  not proven, for the same reason as progress. The link testbench runs it
+  (``link/drop_last``, ``link/drop_last_l24``, ``link/drop_last_pm``).
 * The outbound tracker (CAM uniqueness, wake-list integrity, arrival order) is
   not proven. Its entry count is the package constant ``OUT_ENTRIES`` = 64,
   and at that size the solver reaches step 7 of a bounded run in five minutes.
@@ -202,7 +207,7 @@ one RTL file with one bug, made under ``build/formal/mutants/``, and
      - ``peer_credit_valid <= in_good && in_sequenced``
      - fails at step 8
    * - ``link_replay_limit``
-     - ``sfx_link_tx.sv``
-     - ``>= replay_limit;``
-     - ``> replay_limit;``
-     - fails at step 20
+     - ``sfx_link_tx_replay.sv``
+     - ``> REPLAY_COUNT_W'(replay_limit);``
+     - ``> REPLAY_COUNT_W'(replay_limit) + 1'b1;``
+     - fails at step 12

@@ -625,8 +625,9 @@ it. The receiver drops the copies that it has already accepted, as it drops any
 sequenced flit with an unexpected number, and does not request a replay for
 them.
 
-The request flit carries the ack just below the number it names, so every
-replay, requested or timed out, starts at the oldest unacknowledged flit. The
+A replay request names the number one above the ack that the same flit
+carries, so every replay, requested or timed out, starts at the oldest
+unacknowledged flit. The
 transmitter counts the replays that start at that flit, and the count returns
 to zero when an ack frees it. Flits that are resent only because an older flit
 was lost are not counted. When a replay would make the count exceed

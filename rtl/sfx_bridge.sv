@@ -336,6 +336,13 @@ module sfx_bridge
   logic [LINKS-1:0] lk_req_credit_return;
   logic [LINKS-1:0] lk_snp_credit_return;
   logic [LINKS-1:0] lk_busy;  // entries, credits or replay flits outstanding
+  // Per-cycle events for LINK_SLOTS, LINK_DATA_FIRST and LINK_REPLAYED, which
+  // the configuration registers do not count yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LINKS-1:0] lk_count_slot;
+  logic [LINKS-1:0] lk_count_data_first;
+  logic [LINKS-1:0] lk_count_replayed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // link power
   localparam int PM_UNITS = 6;  // unit streams into the link switch
@@ -633,6 +640,9 @@ module sfx_bridge
         .phy_pm_req       (phy_pm_req[l]),
         .phy_pm_ack       (phy_pm_ack[l]),
         .phy_wake         (phy_wake[l]),
+        .count_slot       (lk_count_slot[l]),
+        .count_data_first (lk_count_data_first[l]),
+        .count_replayed   (lk_count_replayed[l]),
         .fatal            (link_fatal[l]),
         .busy             (lk_busy[l]),
         .err              (err_link[l])

@@ -7,6 +7,8 @@ rtl/sfx_search_if.sv
 rtl/sfx_req_arb_if.sv
 rtl/sfx_cfg_if.sv
 rtl/sfx_link_ctl_if.sv
+rtl/sfx_link_tx_pkg.sv
+rtl/sfx_link_tx_if.sv
 rtl/sfx_addr_decode.sv
 rtl/sfx_ram_1p.sv
 rtl/sfx_ram_1r1w.sv
@@ -40,6 +42,10 @@ rtl/sfx_link_crc16.sv
 rtl/sfx_link_rx.sv
 rtl/sfx_link_rxq.sv
 rtl/sfx_link_switch.sv
+rtl/sfx_link_tx_pack.sv
+rtl/sfx_link_tx_credit.sv
+rtl/sfx_link_tx_replay.sv
+rtl/sfx_link_tx_out.sv
 rtl/sfx_link_tx.sv
 rtl/sfx_link_txq.sv
 rtl/sfx_out_alloc.sv

@@ -54,6 +54,11 @@ module sfx_link
     input  logic      phy_pm_ack,
     input  logic      phy_wake,
 
+    // EVENTS FOR THE LINK COUNTERS
+    output logic count_slot,        // flit slot while the link is up and active
+    output logic count_data_first,  // data flit sent for the first time
+    output logic count_replayed,    // flit resent
+
     output logic       fatal,
     output logic       busy,
     output err_event_t err
@@ -90,6 +95,8 @@ module sfx_link
   logic lane_on;
   logic seq_sent;
   logic seq_seen;
+  logic tx_data_first;
+  logic tx_replayed;
 
   pm_fsm_e pm_fsm;
   pm_fsm_e pm_fsm_next;
@@ -217,6 +224,8 @@ module sfx_link
       .seq_sent         (seq_sent),
       .phy_tx_valid     (tx_valid),
       .phy_tx_flit      (phy_tx_flit),
+      .sent_data_first  (tx_data_first),
+      .sent_replayed    (tx_replayed),
       .replay_limit_hit (replay_limit_hit),
       .busy             (tx_busy)
   );
@@ -524,5 +533,10 @@ module sfx_link
   // flits while it is active and during entry, up to its acknowledgement.
   assign lane_on = phy_pm_req == PM_ACTIVE ? phy_pm_ack : !phy_pm_ack;
   assign phy_tx_valid = tx_valid && lane_on;
+
+  // The link sends a flit in every slot while it is up and active.
+  assign count_slot = phy_tx_valid;
+  assign count_data_first = tx_data_first && lane_on;
+  assign count_replayed = tx_replayed && lane_on;
 
 endmodule

@@ -4,8 +4,7 @@ interface sfx_link_ctl_if;
 
   // OWN RECEIVER STATE
   logic [SEQ_W-1:0] ack;  // last sequence number received in order
-  logic replay_send;  // send LCTL_REPLAY_REQ, held until replay_sent
-  logic [SEQ_W-1:0] replay_seq;
+  logic replay_send;  // send LCTL_REPLAY_REQ for ack + 1, held until replay_sent
   logic replay_sent;
 
   // FROM THE PEER TRANSMITTER
@@ -24,7 +23,6 @@ interface sfx_link_ctl_if;
   modport rx(
       output ack,
       output replay_send,
-      output replay_seq,
       input replay_sent,
       output peer_ack_valid,
       output peer_ack,
@@ -40,7 +38,6 @@ interface sfx_link_ctl_if;
   modport tx(
       input ack,
       input replay_send,
-      input replay_seq,
       output replay_sent,
       input peer_ack_valid,
       input peer_ack,

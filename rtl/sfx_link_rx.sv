@@ -163,7 +163,6 @@ module sfx_link_rx
 
   assign ctl.ack = expected - SEQ_W'(1);
   assign ctl.replay_send = replay_send;
-  assign ctl.replay_seq = expected;
 
   // ---------------------------------------------------------------------------
   // ACCEPT REGISTER

@@ -26,7 +26,7 @@ proofs=(
 mutants=(
     "order_skip|order|sfx_link_rx.sv|in_distance == '0;|in_distance <= SEQ_W'(1);"
     "credit_duplicate|credit|sfx_link_rx.sv|peer_credit_valid <= in_order|peer_credit_valid <= in_good \&\& in_sequenced"
-    "limit_off_by_one|limit|sfx_link_tx.sv|>= replay_limit;|> replay_limit;"
+    "limit_off_by_one|limit|sfx_link_tx_replay.sv|> REPLAY_COUNT_W'(replay_limit);|> REPLAY_COUNT_W'(replay_limit) + 1'b1;"
 )
 
 status_of() {

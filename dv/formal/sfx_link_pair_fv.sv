@@ -40,6 +40,10 @@ module sfx_link_pair_fv
   // once, the others leave both to the solver.
   localparam bit FREE_CONSUMER = PROOF != PROOF_PROGRESS;
 
+  // The limit proof shortens the ack time-out so that several replays of one
+  // flit fit into its depth. The others keep the time-out of the design.
+  localparam int ACK_TIMEOUT = PROOF == PROOF_LIMIT ? 4 : 2 * (2 * PHY_LATENCY_MAX + 8);
+
   typedef logic [NUM_W-1:0] number_t;
   typedef logic [GHOST_W-1:0] ghost_t;
 
@@ -146,7 +150,8 @@ module sfx_link_pair_fv
   assign tx_dat_a = numbered_dat(sent[VC_DAT]);
 
   sfx_link_tx #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS    (SOCKETS),
+      .ACK_TIMEOUT(ACK_TIMEOUT)
   ) u_tx_a (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -177,6 +182,8 @@ module sfx_link_pair_fv
       .seq_sent         (),
       .phy_tx_valid     (phy_valid_ab),
       .phy_tx_flit      (phy_flit_ab),
+      .sent_data_first  (),
+      .sent_replayed    (),
       .replay_limit_hit (limit_hit_a),
       .busy             ()
   );
@@ -210,7 +217,8 @@ module sfx_link_pair_fv
   );
 
   sfx_link_tx #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS    (SOCKETS),
+      .ACK_TIMEOUT(ACK_TIMEOUT)
   ) u_tx_b (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -241,6 +249,8 @@ module sfx_link_pair_fv
       .seq_sent         (),
       .phy_tx_valid     (phy_valid_ba),
       .phy_tx_flit      (phy_flit_ba),
+      .sent_data_first  (),
+      .sent_replayed    (),
       .replay_limit_hit (limit_hit_b),
       .busy             ()
   );
@@ -474,8 +484,9 @@ module sfx_link_pair_fv
 
   always_comb begin
     for (int v = 0; v < VCS; v++) begin
-      credit_total[v] = ghost_t'(u_tx_a.credit[v]) + (credit_sent[v] - credit_taken[v]) +
-          ghost_t'(u_tx_b.owed[v]) + (created[v] - returned[v]);
+      credit_total[v] = ghost_t'(u_tx_a.u_credit.credit[v]) +
+          (credit_sent[v] - credit_taken[v]) + ghost_t'(u_tx_b.u_credit.owed[v]) +
+          (created[v] - returned[v]);
     end
   end
 
@@ -483,7 +494,9 @@ module sfx_link_pair_fv
   // PROGRESS AND REPLAY MONITORS
   // ---------------------------------------------------------------------------
   logic [AGE_W-1:0] age[VCS];  // quiet cycles since the last delivery with messages pending
-  logic [AGE_W-1:0] watched_sends;
+  logic [AGE_W-1:0] watched_starts;  // replays that began with the watched flit as the oldest
+  logic pass_fresh;  // a replay has started and sent nothing yet
+  logic watched_oldest;
   function automatic logic built_hdr_valid(flit_t flit);
     flit_hdr_t hdr;
     hdr = flit_hdr_t'(flit.payload[HDR_W-1:0]);
@@ -496,7 +509,8 @@ module sfx_link_pair_fv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      watched_sends <= '0;
+      watched_starts <= '0;
+      pass_fresh    <= 1'b0;
       lost_valid    <= 1'b0;
       lost_seq      <= '0;
       for (int v = 0; v < VCS; v++) begin
@@ -517,15 +531,24 @@ module sfx_link_pair_fv
         lost_seq   <= phy_flit_ab.trailer.seq;
       end
       // A new flit with the watched number restarts the count, because
-      // sequence numbers wrap after 128 flits.
-      if (u_tx_a.send_new && u_tx_a.next_seq == watched_seq) begin
-        watched_sends <= '0;
-      end else if (phy_valid_ab && phy_flit_ab.trailer.seq == watched_seq &&
-          (phy_flit_ab.trailer.kind == FLIT_CONTROL || phy_flit_ab.trailer.kind == FLIT_DATA)) begin
-        watched_sends <= watched_sends + AGE_W'(1);
+      // sequence numbers wrap after 128 flits. Flits resent only because an
+      // older one was lost are not counted.
+      if (u_tx_a.u_replay.replay_start) begin
+        pass_fresh <= 1'b1;
+      end else if (u_tx_a.send_replay) begin
+        pass_fresh <= 1'b0;
+      end
+      if (u_tx_a.send_new && u_tx_a.u_replay.next_seq == watched_seq) begin
+        watched_starts <= '0;
+      end else if (u_tx_a.send_replay && pass_fresh && watched_oldest &&
+                   u_tx_a.u_replay.replay_ptr == watched_seq) begin
+        watched_starts <= watched_starts + AGE_W'(1);
       end
     end
   end
+
+  assign watched_oldest = u_tx_a.u_replay.window_used != '0 &&
+      u_tx_a.u_replay.acked_seq + SEQ_W'(1) == watched_seq;
 
   assign recovered = lost_valid && u_rx_b.in_order && u_rx_b.in_flit.trailer.seq == lost_seq;
 
@@ -557,7 +580,7 @@ module sfx_link_pair_fv
         end
       end
       if (PROOF == PROOF_LIMIT) begin
-        a_replay_limit : assert (watched_sends <= AGE_W'(limit_q) + AGE_W'(1));
+        a_replay_limit : assert (watched_starts <= AGE_W'(limit_q));
       end
     end
   end

@@ -15,7 +15,7 @@ module sfx_link_pair_sva
     input logic [15:0] created     [VCS],
     input logic [15:0] returned    [VCS],
 
-    input logic [7:0] watched_sends,
+    input logic [7:0] watched_starts,
     input logic [7:0] limit_q
 );
 
@@ -43,7 +43,7 @@ module sfx_link_pair_sva
 
   // REPLAY LIMIT
   a_replay_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) watched_sends <= limit_q + 8'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) watched_starts <= limit_q);
 
 endmodule
 
@@ -58,6 +58,6 @@ bind sfx_link_pair_fv sfx_link_pair_sva u_sva (
     .credit_total    (credit_total),
     .created         (created),
     .returned        (returned),
-    .watched_sends   (watched_sends),
+    .watched_starts  (watched_starts),
     .limit_q         (limit_q)
 );

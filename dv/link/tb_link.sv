@@ -833,7 +833,8 @@ module tb_link;
             end
           end
         end else begin
-          if (last_was_beat0[s]) begin
+          // a link that goes down may stop in the middle of a line
+          if (last_was_beat0[s] && link_up[s] && !fatal[s]) begin
             fail($sformatf("side %0d: gap after the first data flit of a line", s));
           end
           last_was_beat0[s] <= 1'b0;
@@ -1063,8 +1064,8 @@ module tb_link;
   endfunction
 
   function automatic int g_side_credit(int s, int v);
-    if (s == 0) return int'(g_side[0].u_link.u_tx.credit[v]);
-    return int'(g_side[1].u_link.u_tx.credit[v]);
+    if (s == 0) return int'(g_side[0].u_link.u_tx.u_credit.credit[v]);
+    return int'(g_side[1].u_link.u_tx.u_credit.credit[v]);
   endfunction
 
   task automatic finish();
@@ -1515,7 +1516,7 @@ module tb_link;
             g_side[g].u_link.u_rx.replay_pending) begin
           req_while_replay_awaited++;
         end
-        if (g_side[g].u_link.rx_pm_req && g_side[g].u_link.u_tx.replay_active) begin
+        if (g_side[g].u_link.rx_pm_req && g_side[g].u_link.u_tx.u_replay.replay_active) begin
           req_while_replay_running++;
         end
       end

@@ -15,7 +15,7 @@ bind sfx_link sfx_link_chk u_link_chk (
     .pm_flit_send(pm_flit_send),
     .pm_flit_sent(pm_flit_sent),
     .pm_flit_ctl (pm_flit_ctl),
-    .replay_empty(u_tx.window_used == '0 && !u_tx.replay_active)
+    .replay_empty(!u_tx.replay_busy)
 );
 
 bind sfx_link_tx sfx_link_tx_chk u_tx_chk (
@@ -33,11 +33,14 @@ bind sfx_link_tx sfx_link_tx_chk u_tx_chk (
     .tx_dat_valid(tx_dat_valid),
     .tx_dat      (tx_dat),
     .tx_dat_ready(tx_dat_ready),
-    .credit      (credit),
-    .owed        (owed),
-    .credit_used (credit_used),
-    .full_credit (full_credit),
-    .window_used (window_used),
+    .credit      (u_credit.credit),
+    .owed        (u_credit.owed),
+    .credit_used (u_credit.credit_used),
+    .full_credit (u_credit.full_credit),
+    .window_used (u_replay.window_used),
+    .replay_start(u_replay.replay_start),
+    .replay_from (u_replay.replay_start_seq),
+    .oldest      ((u_replay.ack_advance ? u_replay.peer_ack : u_replay.acked_seq) + 7'd1),
     .send_beat1  (send_beat1),
     .send_replay (send_replay),
     .send_link   (send_link),
@@ -46,8 +49,8 @@ bind sfx_link_tx sfx_link_tx_chk u_tx_chk (
     .send_credit (send_credit),
     .send_new    (send_new),
     .beat1_due   (beat1_due),
-    .dq_count    (dq_count),
-    .dq_head     (dq_head),
+    .dq_count    (u_pack.dq_count),
+    .dq_head     (u_pack.dq_head),
     .phy_tx_valid(phy_tx_valid),
     .phy_tx_flit (phy_tx_flit)
 );

@@ -24,6 +24,9 @@ module sfx_link_tx_chk
     input logic [LINK_CREDIT_W-1:0] full_credit[VCS],
 
     input logic [     SEQ_W-1:0] window_used,
+    input logic                  replay_start,
+    input logic [     SEQ_W-1:0] replay_from,
+    input logic [     SEQ_W-1:0] oldest,        // oldest unacknowledged flit after this cycle's ack
     input logic                  send_beat1,
     input logic                  send_replay,
     input logic                  send_link,
@@ -77,6 +80,10 @@ module sfx_link_tx_chk
   // REPLAY WINDOW
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) window_used <= SEQ_W'(REPLAY_DEPTH));
+
+  // One replay count serves because every replay starts at the oldest flit.
+  a_replay_from_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_start |-> replay_from == oldest);
 
   a_one_choice :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
