@@ -88,6 +88,9 @@ module tb_link;
   logic       [SIDES-1:0] pm_hold;
   logic       [SIDES-1:0] pm_wake;
   pm_state_e              pm_state          [SIDES];
+  logic       [SIDES-1:0] count_slot;
+  logic       [SIDES-1:0] count_data_first;
+  logic       [SIDES-1:0] count_replayed;
   logic       [SIDES-1:0] fatal;
   logic       [SIDES-1:0] busy;
   err_event_t             err               [SIDES];
@@ -149,6 +152,9 @@ module tb_link;
         .phy_pm_req       (phy_pm_req[s]),
         .phy_pm_ack       (phy_pm_ack[s]),
         .phy_wake         (phy_wake[s]),
+        .count_slot       (count_slot[s]),
+        .count_data_first (count_data_first[s]),
+        .count_replayed   (count_replayed[s]),
         .fatal            (fatal[s]),
         .busy             (busy[s]),
         .err              (err[s])
@@ -664,6 +670,10 @@ module tb_link;
   flit_t last_beat0[SIDES];
   int new_flits[SIDES][CLASSES];
   int replayed[SIDES];
+  int wire_slots[SIDES];  // flits at the PHY, one in every slot while up and active
+  int event_slots[SIDES];  // the link's counter events
+  int event_data_first[SIDES];
+  int event_replayed[SIDES];
   logic [SEQ_W-1:0] watched_seq = '0;  // side 0 flit whose resends are counted
   longint watched_from = -1;
   int watched_resends = 0;
@@ -715,7 +725,11 @@ module tb_link;
         if (window_on) begin
           window_slots[s]++;
         end
+        event_slots[s] += int'(count_slot[s]);
+        event_data_first[s] += int'(count_data_first[s]);
+        event_replayed[s] += int'(count_replayed[s]);
         if (phy_tx_valid[s]) begin
+          wire_slots[s]++;
           if (flit.trailer.crc != flit_crc(flit)) begin
             fail($sformatf(
                  "side %0d: flit CRC %h, reference %h", s, flit.trailer.crc, flit_crc(flit)));
@@ -1032,6 +1046,20 @@ module tb_link;
              ));
       end
       if (fatal[s]) fail($sformatf("side %0d: fatal link error", s));
+      // LINK_SLOTS, LINK_DATA_FIRST and LINK_REPLAYED count these events
+      if (event_slots[s] != wire_slots[s] || event_data_first[s] != new_flits[s][CLASS_DATA] ||
+          event_replayed[s] != replayed[s]) begin
+        fail($sformatf(
+             "side %0d: counter events slots %0d data %0d replayed %0d, wire %0d %0d %0d",
+             s,
+             event_slots[s],
+             event_data_first[s],
+             event_replayed[s],
+             wire_slots[s],
+             new_flits[s][CLASS_DATA],
+             replayed[s]
+             ));
+      end
     end
     $display("sent A: %0d %0d %0d %0d  B: %0d %0d %0d %0d", sent[0][0], sent[0][1], sent[0][2],
              sent[0][3], sent[1][0], sent[1][1], sent[1][2], sent[1][3]);
