@@ -2422,19 +2422,17 @@ module tb_link;
         else if (sw_tx_dat[0] != sw_expect_dat[want].pop_front()) fail("switch: link data differs");
         sw_checked++;
       end
-      // A message for a socket that the build does not have would wait
-      // forever, so the units address the peer only.
+      // REQ and SNP messages name any of four sockets. One that no link
+      // reaches must be held, not taken, so its source stops there. RSP and
+      // DAT name the peer only, so that both of their sources keep competing
+      // for the link.
       if (!sw_ot_req.valid || sw_ot_req.ready) begin
-        msg = random_msg(VC_REQ, 1'b0);
-        msg.socket = sw_peer_socket();
         sw_ot_req.valid <= $urandom_range(0, 1);
-        sw_ot_req.data  <= msg;
+        sw_ot_req.data  <= random_msg(VC_REQ, 1'b0);
       end
       if (!sw_xs_snp.valid || sw_xs_snp.ready) begin
-        msg = random_msg(VC_SNP, 1'b1);
-        msg.socket = sw_peer_socket();
         sw_xs_snp.valid <= $urandom_range(0, 1);
-        sw_xs_snp.data  <= msg;
+        sw_xs_snp.data  <= random_msg(VC_SNP, 1'b1);
       end
       if (!sw_ot_rsp.valid || sw_ot_rsp.ready) begin
         msg = random_msg(VC_RSP, 1'b0);
