@@ -1222,7 +1222,7 @@ port                      while ``rst_n`` is low  first cycle after reset
 ``fab_*_out_credit``      ignored                 counted, the fabric pulses its initial credits from this cycle on
 ``phy_tx_valid``          0                       0 until ``phy_link_up`` is seen high, then a flit in every slot (never when isolated)
 ``phy_pm_req``            PM_ACTIVE               PM_ACTIVE
-``apb_pready``            0                       1, an access in this cycle completes normally
+``apb_pready``            0                       0, an access phase in this cycle completes in the next, after its wait state
 ``apb_pslverr``           0                       as decoded
 ``irq``                   0                       0, an isolated bridge logs ERR_ISOLATED in this cycle and raises ``irq`` in the next
 ``filter_way_retain``     0                       0 until the reset sweep ends
@@ -1422,17 +1422,25 @@ Notes on the fields:
 
 * ``STATUS.isolated`` reads 1 after a bridge-only reset and 0 after a platform
   reset.
-* LINK_DATA_FIRST, LINK_SLOTS and LINK_REPLAYED are not built yet and answer
-  with ``apb_pslverr``. The other counters count from reset and wrap at 2^32.
+* The counters count from reset and wrap at 2^32. LINK_DATA_FIRST counts
+  sequenced data flits that carry the next unused sequence number, and
+  LINK_REPLAYED counts sequenced flits of any kind sent again. A slot counts in
+  LINK_SLOTS while the link is up, not fatal, not isolated and in PM_ACTIVE.
   The duo build has only link 0, so its link 1 and link 2 blocks (0x220 to
   0x250) are unmapped.
 * ERR_CRC sets its sticky bit and counts in ``CRC_COUNT`` only. It is neither
   captured as the first error nor counted in ``ERR_COUNT``.
 * When a write to ``ERR_STATUS`` leaves it all zero, ``ERR_FIRST.valid`` clears
-  and the next error is captured. Errors in one cycle from several sources all
-  set their sticky bits and all count, and the lowest source number is
-  captured. Errors without a line address capture an address of zero.
+  and the next error is captured. Errors in one cycle all set their sticky bits
+  and all count, whether they come from several sources or from one. The
+  lowest source number is captured, and between two errors of one source in
+  one cycle the choice is free. Errors without a line address capture an
+  address of zero.
 * ``irq`` follows ``IRQ_STATUS`` one cycle later.
+* A bridge-only reset logs ERR_ISOLATED while ``rst_n`` is low, so in the first
+  cycle after it ``ERR_STATUS`` holds bit 7, ``ERR_FIRST`` holds ERR_ISOLATED
+  with source 8 and ``ERR_COUNT`` is 1. The reset values of the table are
+  those after a platform reset.
 * The address map compares PA[47:20] of a request. The lowest valid range with
   BASE <= PA[47:20] <= LIMIT gives the home socket. A request that matches no
   valid range, or whose home is the bridge's own socket, is an ERR_UNMAPPED

@@ -30,6 +30,8 @@
 #define SFX_BUILD_IN_ENTRIES_MASK    0x00FF0000u
 #define SFX_BUILD_FILTER_WAYS_SHIFT  24u
 #define SFX_BUILD_FILTER_WAYS_MASK   0xFF000000u
+#define SFX_BUILD_DUO_VALUE          0x10404012u
+#define SFX_BUILD_QUAD_VALUE         0x10404034u
 
 #define SFX_SOCKET                   0x00Cu
 #define SFX_SOCKET_ID_SHIFT          0u
@@ -108,15 +110,16 @@
 
 /*
  * Sticky, write 1 to clear. A write that clears the last set bit also empties
- * ERR_FIRST and ERR_ADDR, and the next error is logged as the first.
+ * ERR_FIRST and ERR_ADDR, and the next error is logged as the first. After a
+ * bridge-only reset the log already holds SFX_ERR_ISOLATED.
  */
 #define SFX_ERR_STATUS               0x040u
 
 #define SFX_ERR_FIRST                0x044u
 #define SFX_ERR_FIRST_CODE_SHIFT     0u
 #define SFX_ERR_FIRST_CODE_MASK      0x0000000Fu
-#define SFX_ERR_FIRST_SOURCE_SHIFT   4u
-#define SFX_ERR_FIRST_SOURCE_MASK    0x000000F0u
+#define SFX_ERR_FIRST_SOURCE_SHIFT   8u
+#define SFX_ERR_FIRST_SOURCE_MASK    0x00000F00u
 #define SFX_ERR_FIRST_VALID          0x80000000u
 
 /* Line address (physical address bits 47:6) of the first error. */
@@ -129,7 +132,7 @@
 #define SFX_CRC_COUNT                0x054u
 
 /* INTERRUPT */
-/* IRQ_STATUS = ERR_STATUS & IRQ_ENABLE, and irq is set while it is not zero. */
+/* IRQ_STATUS = ERR_STATUS & IRQ_ENABLE, and irq follows its OR one cycle later. */
 #define SFX_IRQ_ENABLE               0x060u
 #define SFX_IRQ_ENABLE_RESET         0x000000F0u
 #define SFX_IRQ_STATUS               0x064u
@@ -146,12 +149,15 @@
 #define SFX_ADDR_MAP_ATTR_HOME_SHIFT 4u
 #define SFX_ADDR_MAP_ATTR_HOME_MASK  0x00000030u
 
-/* POWER COUNTERS */
+/* LINK AND POWER COUNTERS */
 /*
  * Count from reset and wrap at 2^32. Link l has a 32-byte block at
  * 0x200 + 32l, and only the links of the build are mapped (link 0 in duo).
  */
 #define SFX_LINK_BLOCK(l)            (0x200u + 32u * (l))
+#define SFX_LINK_DATA_FIRST(l)       (SFX_LINK_BLOCK(l) + 0x00u)
+#define SFX_LINK_SLOTS(l)            (SFX_LINK_BLOCK(l) + 0x04u)
+#define SFX_LINK_REPLAYED(l)         (SFX_LINK_BLOCK(l) + 0x08u)
 #define SFX_LINK_SLEEP(l)            (SFX_LINK_BLOCK(l) + 0x0Cu)
 #define SFX_LINK_STANDBY(l)          (SFX_LINK_BLOCK(l) + 0x10u)
 /* Enabled group-cycles, summed over the 16 tracker groups of both trackers. */

@@ -303,12 +303,24 @@ module sfx_bridge
   logic [FILTER_WAYS-1:0] filter_way_empty;
   logic [FILTER_WAYS-1:0] filter_way_retain_int;
 
-  err_event_t err_fp;
-  err_event_t err_ot;
-  err_event_t err_it;
-  err_event_t err_xs;
-  err_event_t err_filter;
-  err_event_t err_link[LINKS];
+  // error events, one element per event a unit can report in a cycle
+  localparam int FP_ERR_EVENTS = 2;  // request decode, dropped data beat
+  localparam int OT_ERR_EVENTS = 1;
+  localparam int IT_ERR_EVENTS = 1;
+  localparam int XS_ERR_EVENTS = 1;
+  localparam int FILTER_ERR_EVENTS = 1;
+  localparam int LINK_ERR_EVENTS = 1;
+  err_event_t err_fp[FP_ERR_EVENTS];
+  err_event_t err_ot[OT_ERR_EVENTS];
+  err_event_t err_it[IT_ERR_EVENTS];
+  err_event_t err_xs[XS_ERR_EVENTS];
+  err_event_t err_filter[FILTER_ERR_EVENTS];
+  err_event_t err_link[LINKS*LINK_ERR_EVENTS];
+
+  // link counter strobes
+  logic [LINKS-1:0] link_data_first;
+  logic [LINKS-1:0] link_slot;
+  logic [LINKS-1:0] link_replayed;
 
   // link switch to link pairs, one element per link
   logic [LINKS-1:0] lk_tx_req_valid;
@@ -348,12 +360,19 @@ module sfx_bridge
   logic [31:0] pm_standby_cycles[LINKS];
   logic [31:0] pm_group_on_cycles;
   logic [31:0] pm_cycles;
+  flit_trailer_t pm_tx_trailer[LINKS];
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION
   // ---------------------------------------------------------------------------
   sfx_cfg #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS      (SOCKETS),
+      .FP_EVENTS    (FP_ERR_EVENTS),
+      .OT_EVENTS    (OT_ERR_EVENTS),
+      .IT_EVENTS    (IT_ERR_EVENTS),
+      .XS_EVENTS    (XS_ERR_EVENTS),
+      .FILTER_EVENTS(FILTER_ERR_EVENTS),
+      .LINK_EVENTS  (LINK_ERR_EVENTS)
   ) u_cfg (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -371,6 +390,9 @@ module sfx_bridge
       .filter_ready       (filter_ready),
       .link_up            (phy_link_up),
       .link_fatal         (link_fatal),
+      .link_data_first    (link_data_first),
+      .link_slot          (link_slot),
+      .link_replayed      (link_replayed),
       .link_pm            (pm_link_state),
       .link_sleep_cycles  (pm_sleep_cycles),
       .link_standby_cycles(pm_standby_cycles),
@@ -433,7 +455,8 @@ module sfx_bridge
       .ot_dat_out        (ot_fp_dat.dst),
       .it_dat_out        (it_fp_dat.dst),
       .xs_dat_out        (xs_fp_dat.dst),
-      .err               (err_fp)
+      .err_request       (err_fp[0]),
+      .err               (err_fp[1])
   );
 
   // ---------------------------------------------------------------------------
@@ -459,7 +482,7 @@ module sfx_bridge
       .link_rsp_in(ls_ot_rsp.dst),
       .link_dat_in(ls_ot_dat.dst),
       .search     (ot_search.responder),
-      .err        (err_ot)
+      .err        (err_ot[0])
   );
 
   // ---------------------------------------------------------------------------
@@ -494,7 +517,7 @@ module sfx_bridge
       .ot_search        (ot_search.requester),
       .self_snoop_done  (xs_it_done.dst),
       .self_snoop_data  (it_xs_data.src),
-      .err              (err_it)
+      .err              (err_it[0])
   );
 
   // ---------------------------------------------------------------------------
@@ -520,7 +543,7 @@ module sfx_bridge
       .search         (xs_search.responder),
       .self_snoop_done(xs_it_done.src),
       .self_snoop_data(it_xs_data.dst),
-      .err            (err_xs)
+      .err            (err_xs[0])
   );
 
   // ---------------------------------------------------------------------------
@@ -535,7 +558,7 @@ module sfx_bridge
       .ready     (filter_ready),
       .way_empty (filter_way_empty),
       .way_retain(filter_way_retain_int),
-      .err       (err_filter)
+      .err       (err_filter[0])
   );
 
   // ---------------------------------------------------------------------------
@@ -635,8 +658,10 @@ module sfx_bridge
         .phy_wake         (phy_wake[l]),
         .fatal            (link_fatal[l]),
         .busy             (lk_busy[l]),
-        .err              (err_link[l])
+        .err              (err_link[l*LINK_ERR_EVENTS])
     );
+
+    assign pm_tx_trailer[l] = phy_tx_flit[l].trailer;
   end
 
   assign link_usable = phy_link_up & ~link_fatal & {LINKS{~cfg.isolated}};
@@ -677,6 +702,12 @@ module sfx_bridge
       .switch_valid   (pm_switch_valid),
       .switch_socket  (pm_switch_socket),
       .link_pm        (pm_link_state),
+      .link_usable    (link_usable),
+      .tx_valid       (phy_tx_valid),
+      .tx_trailer     (pm_tx_trailer),
+      .data_first     (link_data_first),
+      .slot           (link_slot),
+      .replayed       (link_replayed),
       .link_hold      (pm_link_hold),
       .link_wake      (pm_link_wake),
       .sleep_cycles   (pm_sleep_cycles),

@@ -2,8 +2,14 @@
 module sfx_cfg
   import sfx_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS       = 2,
+    parameter  int FP_EVENTS     = 2,                      // error events per unit and cycle
+    parameter  int OT_EVENTS     = 1,
+    parameter  int IT_EVENTS     = 1,
+    parameter  int XS_EVENTS     = 1,
+    parameter  int FILTER_EVENTS = 1,
+    parameter  int LINK_EVENTS   = 1,                      // per link
+    localparam int LINKS         = SOCKETS - 1
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -27,6 +33,11 @@ module sfx_cfg
     input logic [LINKS-1:0] link_up,
     input logic [LINKS-1:0] link_fatal,
 
+    // LINK COUNTER STROBES
+    input logic [LINKS-1:0] link_data_first,  // data flit sent for the first time
+    input logic [LINKS-1:0] link_slot,  // flit slot while up and active
+    input logic [LINKS-1:0] link_replayed,  // flit resent
+
     // POWER
     input pm_state_e        link_pm            [LINKS],
     input logic      [31:0] link_sleep_cycles  [LINKS],
@@ -35,12 +46,12 @@ module sfx_cfg
     input logic      [31:0] cycles,
 
     // ERROR EVENTS
-    input err_event_t err_fp,
-    input err_event_t err_ot,
-    input err_event_t err_it,
-    input err_event_t err_xs,
-    input err_event_t err_filter,
-    input err_event_t err_link  [LINKS],
+    input err_event_t err_fp    [    FP_EVENTS],
+    input err_event_t err_ot    [    OT_EVENTS],
+    input err_event_t err_it    [    IT_EVENTS],
+    input err_event_t err_xs    [    XS_EVENTS],
+    input err_event_t err_filter[FILTER_EVENTS],
+    input err_event_t err_link  [ LINKS*LINK_EVENTS],  // link l at l * LINK_EVENTS
 
     output logic irq
 );
@@ -78,6 +89,9 @@ module sfx_cfg
   localparam int LINK_STRIDE_W = 5;
   localparam int LINK_INDEX_W = 2;
   localparam int LINK_SPAN_W = LINK_INDEX_W + LINK_STRIDE_W;
+  localparam logic [LINK_STRIDE_W-1:0] LINK_FIELD_DATA_FIRST = 5'h00;
+  localparam logic [LINK_STRIDE_W-1:0] LINK_FIELD_SLOTS = 5'h04;
+  localparam logic [LINK_STRIDE_W-1:0] LINK_FIELD_REPLAYED = 5'h08;
   localparam logic [LINK_STRIDE_W-1:0] LINK_FIELD_SLEEP = 5'h0C;
   localparam logic [LINK_STRIDE_W-1:0] LINK_FIELD_STANDBY = 5'h10;
 
@@ -121,14 +135,17 @@ module sfx_cfg
   localparam int PM_STATE_W = $bits(pm_state_e);
   localparam int ATTR_VALID = 0;
   localparam int ATTR_HOME_LSB = 4;
-  localparam int FIRST_SOURCE_LSB = 4;
+  localparam int FIRST_SOURCE_LSB = 8;
   localparam int FIRST_VALID = 31;
   localparam int LINE_HI_W = LINE_W - 32;
 
-  // error sources: the units in port order, then isolation
-  localparam int UNIT_SOURCES = 5;
-  localparam int SOURCES = UNIT_SOURCES + LINKS + 1;
-  localparam int ISOLATION_SOURCE = SOURCES - 1;
+  // error events in err_source_e order, so a lower index is a lower source
+  localparam int OT_BASE = FP_EVENTS;
+  localparam int IT_BASE = OT_BASE + OT_EVENTS;
+  localparam int XS_BASE = IT_BASE + IT_EVENTS;
+  localparam int FILTER_BASE = XS_BASE + XS_EVENTS;
+  localparam int LINK_BASE_EVENT = FILTER_BASE + FILTER_EVENTS;
+  localparam int EVENTS = LINK_BASE_EVENT + LINKS * LINK_EVENTS;
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -149,15 +166,20 @@ module sfx_cfg
   logic [ERR_BITS-1:0] irq_enable_q;
 
   logic isolated_q;  // cleared only by a platform reset
-  logic isolation_event_q;  // first cycle after a bridge-only reset
+  err_event_t isolation_event;
 
-  err_event_t unit_events_q[SOURCES-1];
-  err_event_t log_events[SOURCES];
+  err_event_t unit_events[EVENTS];
+  err_event_t unit_events_q[EVENTS];
   logic [ERR_BITS-1:0] err_status;
   logic [ERR_BITS-1:0] err_clear;
   err_event_t err_first;
   logic [31:0] err_count;
   logic [31:0] crc_count;
+  logic irq_q;
+
+  logic [31:0] data_first_count[LINKS];
+  logic [31:0] slot_count[LINKS];
+  logic [31:0] replayed_count[LINKS];
 
   // ---------------------------------------------------------------------------
   // APB DECODE
@@ -184,13 +206,14 @@ module sfx_cfg
   assign map_index = offset[MAP_STRIDE_W+:MAP_INDEX_W];
   assign map_field = offset[3:2];
 
-  // The power counters of a link sit in its 32-byte block. The other words
-  // of the block are not built here and stay unmapped.
+  // Each link has a 32-byte block of five counters.
   assign link_index = offset[LINK_STRIDE_W+:LINK_INDEX_W];
   assign link_field = offset[LINK_STRIDE_W-1:0];
   assign link_hit = offset[ADDR_W-1:LINK_SPAN_W] == LINK_BASE[ADDR_W-1:LINK_SPAN_W]
       && int'(link_index) < LINKS
-      && (link_field == LINK_FIELD_SLEEP || link_field == LINK_FIELD_STANDBY);
+      && (link_field == LINK_FIELD_DATA_FIRST || link_field == LINK_FIELD_SLOTS
+      || link_field == LINK_FIELD_REPLAYED || link_field == LINK_FIELD_SLEEP
+      || link_field == LINK_FIELD_STANDBY);
 
   always_comb begin
     case (offset)
@@ -256,8 +279,13 @@ module sfx_cfg
         if (link_hit) begin
           for (int l = 0; l < LINKS; l++) begin
             if (int'(link_index) == l) begin
-              read_data = link_field == LINK_FIELD_SLEEP ? link_sleep_cycles[l] :
-                  link_standby_cycles[l];
+              case (link_field)
+                LINK_FIELD_DATA_FIRST: read_data = data_first_count[l];
+                LINK_FIELD_SLOTS: read_data = slot_count[l];
+                LINK_FIELD_REPLAYED: read_data = replayed_count[l];
+                LINK_FIELD_SLEEP: read_data = link_sleep_cycles[l];
+                default: read_data = link_standby_cycles[l];
+              endcase
             end
           end
         end else if (map_hit) begin
@@ -360,55 +388,63 @@ module sfx_cfg
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      isolation_event_q <= !rst_platform;
-    end else begin
-      isolation_event_q <= 1'b0;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // ERROR LOG
   // ---------------------------------------------------------------------------
+  // Every event port of every unit has its own slot, so events that meet in
+  // one cycle are all counted. Isolation has no unit of its own and is logged
+  // by the reset under the power source.
+  always_comb begin
+    for (int e = 0; e < FP_EVENTS; e++) begin
+      unit_events[e] = err_fp[e];
+    end
+    for (int e = 0; e < OT_EVENTS; e++) begin
+      unit_events[OT_BASE+e] = err_ot[e];
+    end
+    for (int e = 0; e < IT_EVENTS; e++) begin
+      unit_events[IT_BASE+e] = err_it[e];
+    end
+    for (int e = 0; e < XS_EVENTS; e++) begin
+      unit_events[XS_BASE+e] = err_xs[e];
+    end
+    for (int e = 0; e < FILTER_EVENTS; e++) begin
+      unit_events[FILTER_BASE+e] = err_filter[e];
+    end
+    for (int e = 0; e < LINKS * LINK_EVENTS; e++) begin
+      unit_events[LINK_BASE_EVENT+e] = err_link[e];
+    end
+  end
+
   // Unit events are registered once before the log to keep the units' paths
-  // short. The isolation event is already a flop and goes in last.
+  // short.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < SOURCES - 1; s++) begin
-        unit_events_q[s] <= '0;
+      for (int e = 0; e < EVENTS; e++) begin
+        unit_events_q[e] <= '0;
       end
     end else begin
-      unit_events_q[0] <= err_fp;
-      unit_events_q[1] <= err_ot;
-      unit_events_q[2] <= err_it;
-      unit_events_q[3] <= err_xs;
-      unit_events_q[4] <= err_filter;
-      for (int l = 0; l < LINKS; l++) begin
-        unit_events_q[UNIT_SOURCES+l] <= err_link[l];
+      for (int e = 0; e < EVENTS; e++) begin
+        unit_events_q[e] <= unit_events[e];
       end
     end
   end
 
-  // Isolation has no unit of its own and is reported under the power source.
   always_comb begin
-    for (int s = 0; s < SOURCES - 1; s++) begin
-      log_events[s] = unit_events_q[s];
-    end
-    log_events[ISOLATION_SOURCE]        = '0;
-    log_events[ISOLATION_SOURCE].valid  = isolation_event_q;
-    log_events[ISOLATION_SOURCE].code   = ERR_ISOLATED;
-    log_events[ISOLATION_SOURCE].source = SRC_POWER;
+    isolation_event        = '0;
+    isolation_event.valid  = !rst_platform;
+    isolation_event.code   = ERR_ISOLATED;
+    isolation_event.source = SRC_POWER;
   end
 
   assign err_clear = (write && offset == REG_ERR_STATUS) ? apb_pwdata[ERR_BITS-1:0] : '0;
 
   sfx_cfg_err_log #(
-      .SOURCES(SOURCES)
+      .EVENTS(EVENTS)
   ) u_err_log (
       .clk        (clk),
       .rst_n      (rst_n),
-      .events     (log_events),
+      .events     (unit_events_q),
+      .reset_event(isolation_event),
       .clear      (err_clear),
       .status     (err_status),
       .first      (err_first),
@@ -416,7 +452,35 @@ module sfx_cfg
       .crc_count  (crc_count)
   );
 
-  assign irq = |(err_status & irq_enable_q);
+  // INTERRUPT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(err_status & irq_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // ---------------------------------------------------------------------------
+  // LINK COUNTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LINKS; l++) begin
+        data_first_count[l] <= '0;
+        slot_count[l]       <= '0;
+        replayed_count[l]   <= '0;
+      end
+    end else begin
+      for (int l = 0; l < LINKS; l++) begin
+        data_first_count[l] <= data_first_count[l] + 32'(link_data_first[l]);
+        slot_count[l]       <= slot_count[l] + 32'(link_slot[l]);
+        replayed_count[l]   <= replayed_count[l] + 32'(link_replayed[l]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // FIELDS TO THE UNITS

@@ -2,14 +2,15 @@
 module sfx_cfg_err_log
   import sfx_pkg::*;
 #(
-    parameter  int SOURCES  = 7,
+    parameter  int EVENTS   = 8,
     localparam int ERR_BITS = 2 ** $bits(err_code_e),
     localparam int COUNT_W  = 32
 ) (
     input logic clk,
     input logic rst_n,
 
-    input err_event_t events[SOURCES],  // a lower index wins within one cycle
+    input err_event_t events[EVENTS],  // a lower index wins the first-error capture
+    input err_event_t reset_event,  // logged by the reset itself, sampled while rst_n is low
     input logic [ERR_BITS-1:0] clear,  // ones written to ERR_STATUS
 
     output logic       [ERR_BITS-1:0] status,
@@ -18,19 +19,21 @@ module sfx_cfg_err_log
     output logic       [ COUNT_W-1:0] crc_count
 );
 
-  localparam int SOURCE_W = $clog2(SOURCES + 1);
+  localparam int EVENT_COUNT_W = $clog2(EVENTS + 1);
 
-  logic       [ SOURCES-1:0] counted;  // valid event with a defined code
-  logic       [ SOURCES-1:0] crc_event;
-  logic       [ERR_BITS-1:0] event_bits;
-  logic       [ERR_BITS-1:0] status_kept;
-  logic                      rearm;
-  logic                      any_event;
-  err_event_t                winner;
-  logic       [SOURCE_W-1:0] total_events;
-  logic       [SOURCE_W-1:0] crc_events;
-  logic       [   COUNT_W:0] total_sum;
-  logic       [   COUNT_W:0] crc_sum;
+  logic       [       EVENTS-1:0] counted;  // valid event with a defined code
+  logic       [       EVENTS-1:0] crc_event;
+  logic       [     ERR_BITS-1:0] event_bits;
+  logic       [     ERR_BITS-1:0] status_kept;
+  logic                           rearm;
+  logic                           any_event;
+  err_event_t                     winner;
+  logic       [EVENT_COUNT_W-1:0] total_events;
+  logic       [EVENT_COUNT_W-1:0] crc_events;
+  logic       [        COUNT_W:0] total_sum;
+  logic       [        COUNT_W:0] crc_sum;
+  logic                           reset_logged;
+  logic       [     ERR_BITS-1:0] reset_bits;
 
   function automatic logic defined_code(err_code_e code);
     return code >= ERR_UNMAPPED && code <= ERR_REMOTE_ERROR;
@@ -38,7 +41,7 @@ module sfx_cfg_err_log
 
   // EVENTS OF THIS CYCLE
   always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
+    for (int s = 0; s < EVENTS; s++) begin
       counted[s]   = events[s].valid && defined_code(events[s].code);
       crc_event[s] = counted[s] && events[s].code == ERR_CRC;
     end
@@ -46,7 +49,7 @@ module sfx_cfg_err_log
 
   always_comb begin
     event_bits = '0;
-    for (int s = 0; s < SOURCES; s++) begin
+    for (int s = 0; s < EVENTS; s++) begin
       if (counted[s]) begin
         event_bits[events[s].code] = 1'b1;
       end
@@ -55,7 +58,7 @@ module sfx_cfg_err_log
 
   always_comb begin
     winner = '0;
-    for (int s = SOURCES - 1; s >= 0; s--) begin
+    for (int s = EVENTS - 1; s >= 0; s--) begin
       if (counted[s] && !crc_event[s]) begin
         winner = events[s];
       end
@@ -65,6 +68,19 @@ module sfx_cfg_err_log
   // CRC errors only set their sticky bit and count in CRC_COUNT
   assign any_event = |(counted & ~crc_event);
 
+  // EVENT OF THE RESET
+  // A bridge-only reset is logged while rst_n is low, so the log already
+  // holds it in the first cycle after reset and irq can follow one cycle later.
+  assign reset_logged = reset_event.valid && defined_code(reset_event.code) &&
+      reset_event.code != ERR_CRC;
+
+  always_comb begin
+    reset_bits = '0;
+    if (reset_logged) begin
+      reset_bits[reset_event.code] = 1'b1;
+    end
+  end
+
   // STICKY BITS
   assign status_kept = status & ~clear;
 
@@ -73,7 +89,7 @@ module sfx_cfg_err_log
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status <= '0;
+      status <= reset_bits;
     end else begin
       status <= status_kept | event_bits;
     end
@@ -82,7 +98,7 @@ module sfx_cfg_err_log
   // FIRST ERROR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      first <= '0;
+      first <= reset_logged ? reset_event : '0;
     end else if ((!first.valid || rearm) && any_event) begin
       first <= winner;
     end else if (rearm) begin
@@ -94,9 +110,9 @@ module sfx_cfg_err_log
   always_comb begin
     total_events = '0;
     crc_events   = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      total_events = total_events + SOURCE_W'(counted[s] && !crc_event[s]);
-      crc_events   = crc_events + SOURCE_W'(crc_event[s]);
+    for (int s = 0; s < EVENTS; s++) begin
+      total_events = total_events + EVENT_COUNT_W'(counted[s] && !crc_event[s]);
+      crc_events   = crc_events + EVENT_COUNT_W'(crc_event[s]);
     end
   end
 
@@ -106,7 +122,7 @@ module sfx_cfg_err_log
   // Both counters saturate instead of wrapping.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      total_count <= '0;
+      total_count <= COUNT_W'(reset_logged);
       crc_count   <= '0;
     end else begin
       total_count <= total_sum[COUNT_W] ? '1 : total_sum[COUNT_W-1:0];

@@ -55,7 +55,8 @@ module sfx_fabric_port
     sfx_stream_if.dst it_dat_out,
     sfx_stream_if.dst xs_dat_out,
 
-    output err_event_t err
+    output err_event_t err_request,  // unmapped address or unknown requester
+    output err_event_t err  // data beat dropped
 );
 
   localparam int SNP_CREDITS = XSNP_ENTRIES;
@@ -73,7 +74,8 @@ module sfx_fabric_port
   fab_rsp_t err_comp;
   logic err_comp_ready;
   logic unmapped_valid;
-  line_addr_t unmapped_addr;
+  logic stray_valid;
+  line_addr_t request_addr;
 
   // SNOOP INGRESS
   logic snp_in_accept;
@@ -123,13 +125,6 @@ module sfx_fabric_port
   fab_dat_t dat_out_data[DAT_SOURCES];
   logic [DAT_SOURCES-1:0] dat_out_ready;
 
-  // ERRORS
-  logic unmapped_pending;
-  line_addr_t unmapped_pending_addr;
-  logic no_entry_pending;
-  logic no_entry_accept;
-  line_addr_t no_entry_pending_addr;
-
   // ---------------------------------------------------------------------------
   // REQUEST INGRESS
   // ---------------------------------------------------------------------------
@@ -145,7 +140,8 @@ module sfx_fabric_port
       .err_comp         (err_comp),
       .err_comp_ready   (err_comp_ready),
       .unmapped_valid   (unmapped_valid),
-      .unmapped_addr    (unmapped_addr)
+      .stray_valid      (stray_valid),
+      .request_addr     (request_addr)
   );
 
   // ---------------------------------------------------------------------------
@@ -403,43 +399,33 @@ module sfx_fabric_port
   end
 
   // ---------------------------------------------------------------------------
-  // ERROR LOG
+  // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  // One event per source is held until reported and the unmapped request
-  // goes first. A dropped beat that finds its event still blocked is not
-  // reported.
-  assign no_entry_accept = !(no_entry_pending && unmapped_pending);
-
+  // The request decode and the data ingress can each fail once a cycle, so
+  // each has its own event port and nothing is held back or lost.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unmapped_pending <= 1'b0;
-      no_entry_pending <= 1'b0;
-      err              <= '0;
+      err_request <= '0;
+      err         <= '0;
     end else begin
-      err <= '0;
-      if (unmapped_pending) begin
-        err.valid  <= 1'b1;
-        err.code   <= ERR_UNMAPPED;
-        err.source <= SRC_FABRIC_PORT;
-        err.addr   <= unmapped_pending_addr;
-      end else if (no_entry_pending) begin
-        err.valid  <= 1'b1;
-        err.code   <= ERR_NO_ENTRY;
-        err.source <= SRC_FABRIC_PORT;
-        err.addr   <= no_entry_pending_addr;
+      err_request        <= '0;
+      err_request.source <= SRC_FABRIC_PORT;
+      err_request.addr   <= request_addr;
+      err                <= '0;
+      err.source         <= SRC_FABRIC_PORT;
+      err.addr           <= dat_head.addr;
+      if (unmapped_valid) begin
+        err_request.valid <= 1'b1;
+        err_request.code  <= ERR_UNMAPPED;
+      end else if (stray_valid) begin
+        err_request.valid <= 1'b1;
+        err_request.code  <= ERR_NO_ENTRY;
       end
-      unmapped_pending <= unmapped_valid;
-      if (no_entry_accept && dat_drop && dat_ready) begin
-        no_entry_pending <= 1'b1;
-      end else if (!unmapped_pending) begin
-        no_entry_pending <= 1'b0;
+      if (dat_drop) begin
+        err.valid <= 1'b1;
+        err.code  <= ERR_NO_ENTRY;
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (unmapped_valid) unmapped_pending_addr <= unmapped_addr;
-    if (no_entry_accept && dat_drop && dat_ready) no_entry_pending_addr <= dat_head.addr;
   end
 
 endmodule

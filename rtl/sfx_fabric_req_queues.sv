@@ -17,8 +17,9 @@ module sfx_fabric_req_queues
     output fab_rsp_t err_comp,
     input  logic     err_comp_ready,
 
-    output logic       unmapped_valid,
-    output line_addr_t unmapped_addr
+    output logic       unmapped_valid,  // request to an unmapped or local address
+    output logic       stray_valid,  // request from a node that is no requester
+    output line_addr_t request_addr
 );
 
   localparam int SLOT_W = $clog2(REQ_QUEUE_DEPTH);
@@ -73,8 +74,10 @@ module sfx_fabric_req_queues
   assign in_entry.home  = decode_home;
   assign in_entry.error = !decode_hit || decode_home == cfg.socket_id;
 
-  assign unmapped_valid = in_valid && in_entry.error;
-  assign unmapped_addr  = in_req.addr;
+  // A request from a node above the requesters has no queue and is dropped.
+  assign stray_valid    = in_valid && int'(in_req.src) >= REQUESTERS;
+  assign unmapped_valid = in_valid && in_entry.error && !stray_valid;
+  assign request_addr   = in_req.addr;
 
   // QUEUES
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester

@@ -4,7 +4,7 @@ module tb_cfg;
 
   localparam int SOCKETS = 2;
   localparam int LINKS = SOCKETS - 1;
-  localparam int WATCHDOG = 20000;
+  localparam int WATCHDOG = 60000;
   localparam int MAX_WAIT_STATES = 1;
 
   // ---------------------------------------------------------------------------
@@ -33,6 +33,13 @@ module tb_cfg;
   localparam logic [11:0] IRQ_ENABLE = 12'h060;
   localparam logic [11:0] IRQ_STATUS = 12'h064;
   localparam logic [11:0] MAP_BASE = 12'h100;
+  localparam logic [11:0] LINK_DATA_FIRST = 12'h200;
+  localparam logic [11:0] LINK_SLOTS = 12'h204;
+  localparam logic [11:0] LINK_REPLAYED = 12'h208;
+  localparam logic [11:0] LINK_SLEEP = 12'h20C;
+  localparam logic [11:0] LINK_STANDBY = 12'h210;
+  localparam logic [11:0] GROUP_ON = 12'h280;
+  localparam logic [11:0] CYCLES = 12'h284;
 
   localparam logic [31:0] ID_VALUE = 32'h5346_5842;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -80,13 +87,66 @@ module tb_cfg;
   logic                   filter_ready = 1'b0;
   logic       [LINKS-1:0] link_up = '0;
   logic       [LINKS-1:0] link_fatal = '0;
-  err_event_t             err_fp = '0;
-  err_event_t             err_ot = '0;
-  err_event_t             err_it = '0;
-  err_event_t             err_xs = '0;
-  err_event_t             err_filter = '0;
-  err_event_t             err_link            [LINKS];
+  logic       [LINKS-1:0] link_data_first = '0;
+  logic       [LINKS-1:0] link_slot = '0;
+  logic       [LINKS-1:0] link_replayed = '0;
+  pm_state_e              link_pm             [LINKS];
+  logic       [     31:0] link_sleep_cycles   [LINKS];
+  logic       [     31:0] link_standby_cycles [LINKS];
+  logic       [     31:0] group_on_cycles = '0;
+  logic       [     31:0] cycles = '0;
   logic                   irq;
+
+  // ERROR EVENT PORTS
+  // One slot per event port of the bridge, in source order: the fabric
+  // port's request decode and dropped beat, the outbound tracker, the inbound
+  // tracker, the export snoop engine, the filter and link 0.
+  localparam int FP_EVENTS = 2;
+  localparam int EVENTS = FP_EVENTS + 4 + LINKS;
+  localparam int SLOT_FP_REQUEST = 0;
+  localparam int SLOT_FP_BEAT = 1;
+  localparam int SLOT_OT = 2;
+  localparam int SLOT_IT = 3;
+  localparam int SLOT_XS = 4;
+  localparam int SLOT_FILTER = 5;
+  localparam int SLOT_LINK0 = 6;
+
+  err_event_t events[EVENTS];
+  err_event_t err_fp[FP_EVENTS];
+  err_event_t err_ot[1];
+  err_event_t err_it[1];
+  err_event_t err_xs[1];
+  err_event_t err_filter[1];
+  err_event_t err_link[LINKS];
+
+  initial begin
+    for (int e = 0; e < EVENTS; e++) begin
+      events[e] = '0;
+    end
+  end
+
+  always_comb begin
+    err_fp[0] = events[SLOT_FP_REQUEST];
+    err_fp[1] = events[SLOT_FP_BEAT];
+    err_ot[0] = events[SLOT_OT];
+    err_it[0] = events[SLOT_IT];
+    err_xs[0] = events[SLOT_XS];
+    err_filter[0] = events[SLOT_FILTER];
+    for (int l = 0; l < LINKS; l++) begin
+      err_link[l] = events[SLOT_LINK0+l];
+    end
+  end
+
+  function automatic err_source_e slot_source(int slot);
+    case (slot)
+      SLOT_FP_REQUEST, SLOT_FP_BEAT: return SRC_FABRIC_PORT;
+      SLOT_OT: return SRC_OUT_TRACKER;
+      SLOT_IT: return SRC_IN_TRACKER;
+      SLOT_XS: return SRC_EXPORT;
+      SLOT_FILTER: return SRC_FILTER;
+      default: return err_source_e'(int'(SRC_LINK0) + slot - SLOT_LINK0);
+    endcase
+  endfunction
 
   always #5 clk = !clk;
 
@@ -96,7 +156,8 @@ module tb_cfg;
   );
 
   sfx_cfg #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS  (SOCKETS),
+      .FP_EVENTS(FP_EVENTS)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -113,7 +174,15 @@ module tb_cfg;
       .cfg         (cfg.cfg),
       .filter_ready(filter_ready),
       .link_up     (link_up),
-      .link_fatal  (link_fatal),
+      .link_fatal         (link_fatal),
+      .link_data_first    (link_data_first),
+      .link_slot          (link_slot),
+      .link_replayed      (link_replayed),
+      .link_pm            (link_pm),
+      .link_sleep_cycles  (link_sleep_cycles),
+      .link_standby_cycles(link_standby_cycles),
+      .group_on_cycles    (group_on_cycles),
+      .cycles             (cycles),
       .err_fp      (err_fp),
       .err_ot      (err_ot),
       .err_it      (err_it),
@@ -124,7 +193,13 @@ module tb_cfg;
   );
 
   bind sfx_cfg sfx_cfg_chk #(
-      .LINKS(LINKS)
+      .LINKS        (LINKS),
+      .FP_EVENTS    (FP_EVENTS),
+      .OT_EVENTS    (OT_EVENTS),
+      .IT_EVENTS    (IT_EVENTS),
+      .XS_EVENTS    (XS_EVENTS),
+      .FILTER_EVENTS(FILTER_EVENTS),
+      .LINK_EVENTS  (LINK_EVENTS)
   ) u_cfg_chk (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -132,6 +207,7 @@ module tb_cfg;
       .apb_penable(apb_penable),
       .apb_pready (apb_pready),
       .apb_pslverr(apb_pslverr),
+      .irq        (irq),
       .isolated   (isolated_q),
       .err_fp     (err_fp),
       .err_ot     (err_ot),
@@ -227,19 +303,16 @@ module tb_cfg;
 
   task automatic pulse_events(err_event_t fp, err_event_t ot, err_event_t it, err_event_t xs,
                               err_event_t filter, err_event_t link0);
-    err_fp = fp;
-    err_ot = ot;
-    err_it = it;
-    err_xs = xs;
-    err_filter = filter;
-    err_link[0] = link0;
+    events[SLOT_FP_REQUEST] = fp;
+    events[SLOT_OT] = ot;
+    events[SLOT_IT] = it;
+    events[SLOT_XS] = xs;
+    events[SLOT_FILTER] = filter;
+    events[SLOT_LINK0] = link0;
     @(negedge clk);
-    err_fp = '0;
-    err_ot = '0;
-    err_it = '0;
-    err_xs = '0;
-    err_filter = '0;
-    err_link[0] = '0;
+    for (int e = 0; e < EVENTS; e++) begin
+      events[e] = '0;
+    end
     repeat (3) @(negedge clk);
   endtask
 
@@ -257,7 +330,7 @@ module tb_cfg;
   endfunction
 
   function automatic logic [31:0] first_word(err_code_e code, err_source_e source);
-    return 32'h8000_0000 | (32'(source) << 4) | 32'(code);
+    return 32'h8000_0000 | (32'(source) << 8) | 32'(code);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -375,8 +448,14 @@ module tb_cfg;
         12'h10C,
         12'h17C,
         12'h180,
-        12'h200,
+        12'h214,
         12'h218,
+        12'h21C,
+        12'h220,
+        12'h22C,
+        12'h240,
+        12'h27C,
+        12'h288,
         12'hFFC,
         12'h001,
         12'h022,
@@ -580,9 +659,279 @@ module tb_cfg;
 
     // unmapped access in the first cycle after reset
     apply_reset(1'b1);
-    apb_access(1'b0, 12'h200, '0, data, error);
+    apb_access(1'b0, 12'h220, '0, data, error);
     check("PSLVERR in the first cycle after reset", 64'(error), 64'(1));
     expect_read("REPLAY_LIMIT reset", REPLAY_LIMIT, 32'd8);
+  endtask
+
+  typedef struct {
+    string name;
+    logic [11:0] offset;
+    logic [31:0] reset_value;
+    logic [31:0] writable;  // RW bits
+  } reg_t;
+
+  // Reference of the error log, written from the register table: every valid
+  // event sets its sticky bit, CRC errors count only in CRC_COUNT, the others
+  // in ERR_COUNT, and the first non-CRC error since the log was cleared is
+  // captured from the lowest source of its cycle. Two errors of one source in
+  // one cycle leave the choice between them free.
+  logic [31:0] model_status;
+  logic [31:0] model_count;
+  logic [31:0] model_crc;
+  logic model_first_valid;
+  err_event_t model_first_options[$];
+
+  task automatic model_clear_all();
+    model_status = '0;
+    model_first_valid = 1'b0;
+    model_first_options.delete();
+  endtask
+
+  task automatic model_cycle(err_event_t cycle_events[EVENTS]);
+    int lowest = 16;
+    for (int e = 0; e < EVENTS; e++) begin
+      if (!cycle_events[e].valid) continue;
+      model_status |= err_bit(cycle_events[e].code);
+      if (cycle_events[e].code == ERR_CRC) begin
+        model_crc++;
+      end else begin
+        model_count++;
+        if (int'(cycle_events[e].source) < lowest) lowest = int'(cycle_events[e].source);
+      end
+    end
+    if (!model_first_valid && lowest < 16) begin
+      model_first_valid = 1'b1;
+      for (int e = 0; e < EVENTS; e++) begin
+        if (cycle_events[e].valid && cycle_events[e].code != ERR_CRC &&
+            int'(cycle_events[e].source) == lowest) begin
+          model_first_options.push_back(cycle_events[e]);
+        end
+      end
+    end
+  endtask
+
+  task automatic check_log(string what);
+    logic [31:0] first;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic matched;
+    expect_read({what, ": ERR_STATUS"}, ERR_STATUS, model_status);
+    expect_read({what, ": ERR_COUNT"}, ERR_COUNT, model_count);
+    expect_read({what, ": CRC_COUNT"}, CRC_COUNT, model_crc);
+    expect_read({what, ": IRQ_STATUS"}, IRQ_STATUS, model_status & IRQ_ENABLE_RESET);
+    check({what, ": irq"}, 64'(irq), 64'((model_status & IRQ_ENABLE_RESET) != 0));
+    apb_read(ERR_FIRST, first);
+    apb_read(ERR_ADDR_LO, low);
+    apb_read(ERR_ADDR_HI, high);
+    if (!model_first_valid) begin
+      check({what, ": ERR_FIRST empty"}, 64'(first), 64'(0));
+      return;
+    end
+    matched = 1'b0;
+    foreach (model_first_options[i]) begin
+      if (first == first_word(model_first_options[i].code, model_first_options[i].source) &&
+          low == model_first_options[i].addr[31:0] &&
+          high == 32'(model_first_options[i].addr[LINE_W-1:32])) begin
+        matched = 1'b1;
+      end
+    end
+    if (!matched) begin
+      errors++;
+      $display("ERROR %s: ERR_FIRST %h, line %h not among the %0d errors of the lowest source",
+               what, first, {high[9:0], low}, model_first_options.size());
+    end
+  endtask
+
+  // Drives one set of events for one cycle and feeds it to the reference.
+  task automatic drive_cycle(err_event_t cycle_events[EVENTS]);
+    for (int e = 0; e < EVENTS; e++) begin
+      events[e] = cycle_events[e];
+    end
+    model_cycle(cycle_events);
+    @(negedge clk);
+    for (int e = 0; e < EVENTS; e++) begin
+      events[e] = '0;
+    end
+  endtask
+
+  function automatic err_event_t random_event(int slot);
+    err_code_e code;
+    if (slot >= SLOT_LINK0) begin
+      case ($urandom_range(2))
+        0: code = ERR_CRC;
+        1: code = ERR_REPLAY_LIMIT;
+        default: code = ERR_LINK_DOWN;
+      endcase
+    end else if (slot == SLOT_FP_REQUEST) begin
+      code = $urandom_range(1) ? ERR_UNMAPPED : ERR_NO_ENTRY;
+    end else if (slot == SLOT_FP_BEAT || slot == SLOT_XS || slot == SLOT_FILTER) begin
+      code = ERR_NO_ENTRY;
+    end else if (slot == SLOT_IT) begin
+      code = $urandom_range(1) ? ERR_NOT_HOME : ERR_NO_ENTRY;
+    end else begin
+      code = $urandom_range(1) ? ERR_REMOTE_ERROR : ERR_NO_ENTRY;
+    end
+    return make_event(code, slot_source(slot), line_addr_t'({$urandom(), $urandom()}));
+  endfunction
+
+  task automatic test_simultaneous_errors();
+    err_event_t cycle_events[EVENTS];
+    line_addr_t addr[EVENTS];
+
+    model_clear_all();
+    model_count = '0;
+    model_crc = '0;
+    for (int e = 0; e < EVENTS; e++) begin
+      addr[e] = line_addr_t'({$urandom(), $urandom()});
+    end
+
+    // every event port at once
+    cycle_events[SLOT_FP_REQUEST] = make_event(ERR_UNMAPPED, SRC_FABRIC_PORT, addr[0]);
+    cycle_events[SLOT_FP_BEAT] = make_event(ERR_NO_ENTRY, SRC_FABRIC_PORT, addr[1]);
+    cycle_events[SLOT_OT] = make_event(ERR_REMOTE_ERROR, SRC_OUT_TRACKER, addr[2]);
+    cycle_events[SLOT_IT] = make_event(ERR_NOT_HOME, SRC_IN_TRACKER, addr[3]);
+    cycle_events[SLOT_XS] = make_event(ERR_NO_ENTRY, SRC_EXPORT, addr[4]);
+    cycle_events[SLOT_FILTER] = make_event(ERR_NO_ENTRY, SRC_FILTER, addr[5]);
+    cycle_events[SLOT_LINK0] = make_event(ERR_CRC, SRC_LINK0, '0);
+    drive_cycle(cycle_events);
+    repeat (3) @(negedge clk);
+    check_log("all ports in one cycle");
+    check("all ports: ERR_COUNT from the table", 64'(model_count), 64'(6));
+    check("all ports: CRC_COUNT from the table", 64'(model_crc), 64'(1));
+    check("all ports: sticky bits from the table", 64'(model_status), 64'(32'h0000_014E));
+
+    // the fabric port's two events, alone, twice in a row
+    apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+    model_clear_all();
+    for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
+    cycle_events[SLOT_FP_REQUEST] = make_event(ERR_NO_ENTRY, SRC_FABRIC_PORT, addr[6]);
+    cycle_events[SLOT_FP_BEAT] = make_event(ERR_NO_ENTRY, SRC_FABRIC_PORT, addr[0]);
+    drive_cycle(cycle_events);
+    drive_cycle(cycle_events);
+    repeat (3) @(negedge clk);
+    check_log("fabric port request and beat");
+    check("fabric port: ERR_COUNT from the table", 64'(model_count), 64'(10));
+
+    // a link error in the cycle of a unit error, and a later lower source
+    apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+    model_clear_all();
+    for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
+    cycle_events[SLOT_FILTER] = make_event(ERR_NO_ENTRY, SRC_FILTER, addr[1]);
+    cycle_events[SLOT_LINK0] = make_event(ERR_LINK_DOWN, SRC_LINK0, '0);
+    drive_cycle(cycle_events);
+    for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
+    cycle_events[SLOT_FP_REQUEST] = make_event(ERR_UNMAPPED, SRC_FABRIC_PORT, addr[2]);
+    drive_cycle(cycle_events);
+    repeat (3) @(negedge clk);
+    check_log("filter and link, then fabric port");
+
+    // random bursts, events in back-to-back cycles
+    for (int burst = 0; burst < 40; burst++) begin
+      apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+      model_clear_all();
+      repeat ($urandom_range(1, 12)) begin
+        for (int e = 0; e < EVENTS; e++) begin
+          cycle_events[e] = ($urandom_range(99) < 40) ? random_event(e) : '0;
+        end
+        drive_cycle(cycle_events);
+      end
+      repeat (3) @(negedge clk);
+      check_log($sformatf("burst %0d", burst));
+    end
+  endtask
+
+  task automatic test_register_map();
+    reg_t regs[$];
+    logic [31:0] patterns[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
+    logic [31:0] value;
+
+    // the register table, duo build, socket strap 1, status inputs low
+    regs.push_back('{"ID", ID, 32'h5346_5842, 32'h0});
+    regs.push_back('{"VERSION", VERSION, 32'h0001_0000, 32'h0});
+    regs.push_back('{"BUILD", BUILD, 32'h1040_4012, 32'h0});
+    regs.push_back('{"SOCKET", SOCKET, 32'h1, 32'h0});
+    regs.push_back('{"STATUS", STATUS, 32'h0, 32'h0});
+    regs.push_back('{"CTRL", CTRL, 32'h1, 32'h0000_FF01});
+    regs.push_back('{"ROTATE_QUANTUM", ROTATE_QUANTUM, 32'd1, 32'h0000_FFFF});
+    regs.push_back('{"REPLAY_LIMIT", REPLAY_LIMIT, 32'd8, 32'h0000_00FF});
+    regs.push_back('{"BI_PACK_TIMEOUT", BI_PACK_TIMEOUT, 32'd16, 32'h0000_00FF});
+    regs.push_back('{"FILTER_WAKE_DELAY", FILTER_WAKE_DELAY, 32'd8, 32'h0000_00FF});
+    regs.push_back('{"STANDBY_IDLE", STANDBY_IDLE, 32'd64, 32'h0000_FFFF});
+    regs.push_back('{"SLEEP_IDLE", SLEEP_IDLE, 32'd1024, 32'h0000_FFFF});
+    regs.push_back('{"ERR_STATUS", ERR_STATUS, 32'h0, 32'h0});
+    regs.push_back('{"ERR_FIRST", ERR_FIRST, 32'h0, 32'h0});
+    regs.push_back('{"ERR_ADDR_LO", ERR_ADDR_LO, 32'h0, 32'h0});
+    regs.push_back('{"ERR_ADDR_HI", ERR_ADDR_HI, 32'h0, 32'h0});
+    regs.push_back('{"ERR_COUNT", ERR_COUNT, 32'h0, 32'h0});
+    regs.push_back('{"CRC_COUNT", CRC_COUNT, 32'h0, 32'h0});
+    regs.push_back('{"IRQ_ENABLE", IRQ_ENABLE, 32'h0F0, 32'h0000_01FE});
+    regs.push_back('{"IRQ_STATUS", IRQ_STATUS, 32'h0, 32'h0});
+    for (int r = 0; r < ADDR_RANGES; r++) begin
+      regs.push_back('{$sformatf("ADDR_BASE %0d", r), MAP_BASE + 12'(16 * r), 32'h0, 32'h0FFF_FFFF});
+      regs.push_back('{$sformatf("ADDR_LIMIT %0d", r), MAP_BASE + 12'(16 * r + 4), 32'h0,
+                       32'h0FFF_FFFF});
+      regs.push_back('{$sformatf("ADDR_ATTR %0d", r), MAP_BASE + 12'(16 * r + 8), 32'h0, 32'h31});
+    end
+    regs.push_back('{"LINK_DATA_FIRST 0", LINK_DATA_FIRST, 32'h0, 32'h0});
+    regs.push_back('{"LINK_SLOTS 0", LINK_SLOTS, 32'h0, 32'h0});
+    regs.push_back('{"LINK_REPLAYED 0", LINK_REPLAYED, 32'h0, 32'h0});
+    regs.push_back('{"LINK_SLEEP 0", LINK_SLEEP, 32'h0, 32'h0});
+    regs.push_back('{"LINK_STANDBY 0", LINK_STANDBY, 32'h0, 32'h0});
+    regs.push_back('{"GROUP_ON", GROUP_ON, 32'h0, 32'h0});
+    regs.push_back('{"CYCLES", CYCLES, 32'h0, 32'h0});
+
+    // reset values
+    foreach (regs[i]) begin
+      expect_read({regs[i].name, " after reset"}, regs[i].offset, regs[i].reset_value);
+    end
+
+    // every writable field takes each pattern, read-only registers keep their value
+    foreach (patterns[p]) begin
+      foreach (regs[i]) begin
+        apb_write(regs[i].offset, patterns[p]);
+        value = (regs[i].reset_value & ~regs[i].writable) | (patterns[p] & regs[i].writable);
+        expect_read($sformatf("%s after writing %h", regs[i].name, patterns[p]), regs[i].offset,
+                    value);
+        apb_write(regs[i].offset, regs[i].reset_value);
+      end
+    end
+
+    // counters of the power manager are read through
+    link_sleep_cycles[0] = 32'hDEAD_0001;
+    link_standby_cycles[0] = 32'hBEEF_0002;
+    group_on_cycles = 32'h1234_5678;
+    cycles = 32'h8765_4321;
+    link_pm[0] = PM_SLEEP;
+    @(negedge clk);
+    expect_read("LINK_SLEEP 0 input", LINK_SLEEP, 32'hDEAD_0001);
+    expect_read("LINK_STANDBY 0 input", LINK_STANDBY, 32'hBEEF_0002);
+    expect_read("GROUP_ON input", GROUP_ON, 32'h1234_5678);
+    expect_read("CYCLES input", CYCLES, 32'h8765_4321);
+    expect_read("STATUS link_pm sleep", STATUS, 32'h0002_0000);
+
+    // link counters count their strobes
+    for (int c = 0; c < 20; c++) begin
+      link_data_first[0] = c % 4 == 0;
+      link_slot[0] = c % 2 == 0 || c == 7;
+      link_replayed[0] = c >= 17;
+      @(negedge clk);
+    end
+    link_data_first = '0;
+    link_slot = '0;
+    link_replayed = '0;
+    @(negedge clk);
+    expect_read("LINK_DATA_FIRST 0 count", LINK_DATA_FIRST, 32'd5);
+    expect_read("LINK_SLOTS 0 count", LINK_SLOTS, 32'd11);
+    expect_read("LINK_REPLAYED 0 count", LINK_REPLAYED, 32'd3);
+    apb_write(LINK_SLOTS, 32'h0);
+    expect_read("LINK_SLOTS 0 after a write", LINK_SLOTS, 32'd11);
+
+    // a reset restarts them
+    apply_reset(1'b1);
+    expect_read("LINK_DATA_FIRST 0 after reset", LINK_DATA_FIRST, 32'd0);
+    expect_read("LINK_SLOTS 0 after reset", LINK_SLOTS, 32'd0);
+    expect_read("LINK_REPLAYED 0 after reset", LINK_REPLAYED, 32'd0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -591,7 +940,11 @@ module tb_cfg;
   initial begin
     string name;
 
-    err_link[0] = '0;
+    for (int l = 0; l < LINKS; l++) begin
+      link_pm[l] = PM_ACTIVE;
+      link_sleep_cycles[l] = '0;
+      link_standby_cycles[l] = '0;
+    end
     if (!$value$plusargs("test=%s", name)) begin
       name = "reset_values";
     end
@@ -606,6 +959,8 @@ module tb_cfg;
       "err_log": test_err_log();
       "isolation": test_isolation();
       "first_cycle": test_first_cycle();
+      "simultaneous_errors": test_simultaneous_errors();
+      "register_map": test_register_map();
       default: $fatal(1, "unknown test %s", name);
     endcase
 

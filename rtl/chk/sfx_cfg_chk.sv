@@ -1,8 +1,14 @@
-// Checker for sfx_cfg: APB answers, isolation flop and error event inputs.
+// Checker for sfx_cfg: APB answers, reset behaviour, isolation flop and error event inputs.
 module sfx_cfg_chk
   import sfx_pkg::*;
 #(
-    parameter int LINKS = 1
+    parameter int LINKS         = 1,
+    parameter int FP_EVENTS     = 2,
+    parameter int OT_EVENTS     = 1,
+    parameter int IT_EVENTS     = 1,
+    parameter int XS_EVENTS     = 1,
+    parameter int FILTER_EVENTS = 1,
+    parameter int LINK_EVENTS   = 1
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -10,13 +16,14 @@ module sfx_cfg_chk
     input logic       apb_penable,
     input logic       apb_pready,
     input logic       apb_pslverr,
+    input logic       irq,
     input logic       isolated,
-    input err_event_t err_fp,
-    input err_event_t err_ot,
-    input err_event_t err_it,
-    input err_event_t err_xs,
-    input err_event_t err_filter,
-    input err_event_t err_link   [LINKS]
+    input err_event_t err_fp    [    FP_EVENTS],
+    input err_event_t err_ot    [    OT_EVENTS],
+    input err_event_t err_it    [    IT_EVENTS],
+    input err_event_t err_xs    [    XS_EVENTS],
+    input err_event_t err_filter[FILTER_EVENTS],
+    input err_event_t err_link  [ LINKS*LINK_EVENTS]
 );
 
   // APB
@@ -37,53 +44,76 @@ module sfx_cfg_chk
   assert property (@(posedge clk) apb_pslverr |-> apb_pready)
   else $error("sfx_cfg_chk: PSLVERR without PREADY");
 
+  // Every access has one wait state, the first cycle after reset included.
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_psel && apb_penable && !apb_pready |=> apb_pready)
+  else $error("sfx_cfg_chk: access not answered after one wait state");
+
+  a_first_cycle_wait :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !apb_pready)
+  else $error("sfx_cfg_chk: PREADY in the first cycle after reset");
+
+  // INTERRUPT
+  a_no_irq_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !irq)
+  else $error("sfx_cfg_chk: irq during reset");
+
+  a_no_irq_first_cycle :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !irq)
+  else $error("sfx_cfg_chk: irq in the first cycle after reset");
+
   // ISOLATION
   a_isolated_stable :
   assert property (@(posedge clk) rst_n && $past(rst_n) |-> $stable(isolated))
   else $error("sfx_cfg_chk: isolation changed outside reset");
 
+  a_isolated_irq :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) && isolated |=> irq || !rst_n)
+  else $error("sfx_cfg_chk: no interrupt in the second cycle after a bridge-only reset");
+
   // ERROR EVENTS
-  function automatic logic well_formed(logic valid, err_code_e code, err_source_e source,
-                                       err_source_e expected);
-    return !valid || (code >= ERR_UNMAPPED && code <= ERR_REMOTE_ERROR && source == expected);
+  function automatic logic well_formed(err_event_t event_in, err_source_e expected);
+    return !event_in.valid || (event_in.code >= ERR_UNMAPPED &&
+        event_in.code <= ERR_REMOTE_ERROR && event_in.source == expected);
   endfunction
 
-  a_err_fp :
-  assert property (@(posedge clk) disable iff (!rst_n) well_formed(
-      err_fp.valid, err_fp.code, err_fp.source, SRC_FABRIC_PORT
-  ))
-  else $error("sfx_cfg_chk: bad error event from the fabric port");
+  for (genvar e = 0; e < FP_EVENTS; e++) begin : g_fp
+    a_err_fp :
+    assert property (@(posedge clk) disable iff (!rst_n) well_formed(err_fp[e], SRC_FABRIC_PORT))
+    else $error("sfx_cfg_chk: bad error event %0d from the fabric port", e);
+  end
 
-  a_err_ot :
-  assert property (@(posedge clk) disable iff (!rst_n) well_formed(
-      err_ot.valid, err_ot.code, err_ot.source, SRC_OUT_TRACKER
-  ))
-  else $error("sfx_cfg_chk: bad error event from the outbound tracker");
+  for (genvar e = 0; e < OT_EVENTS; e++) begin : g_ot
+    a_err_ot :
+    assert property (@(posedge clk) disable iff (!rst_n) well_formed(err_ot[e], SRC_OUT_TRACKER))
+    else $error("sfx_cfg_chk: bad error event %0d from the outbound tracker", e);
+  end
 
-  a_err_it :
-  assert property (@(posedge clk) disable iff (!rst_n) well_formed(
-      err_it.valid, err_it.code, err_it.source, SRC_IN_TRACKER
-  ))
-  else $error("sfx_cfg_chk: bad error event from the inbound tracker");
+  for (genvar e = 0; e < IT_EVENTS; e++) begin : g_it
+    a_err_it :
+    assert property (@(posedge clk) disable iff (!rst_n) well_formed(err_it[e], SRC_IN_TRACKER))
+    else $error("sfx_cfg_chk: bad error event %0d from the inbound tracker", e);
+  end
 
-  a_err_xs :
-  assert property (@(posedge clk) disable iff (!rst_n) well_formed(
-      err_xs.valid, err_xs.code, err_xs.source, SRC_EXPORT
-  ))
-  else $error("sfx_cfg_chk: bad error event from the export snoop engine");
+  for (genvar e = 0; e < XS_EVENTS; e++) begin : g_xs
+    a_err_xs :
+    assert property (@(posedge clk) disable iff (!rst_n) well_formed(err_xs[e], SRC_EXPORT))
+    else $error("sfx_cfg_chk: bad error event %0d from the export snoop engine", e);
+  end
 
-  a_err_filter :
-  assert property (@(posedge clk) disable iff (!rst_n) well_formed(
-      err_filter.valid, err_filter.code, err_filter.source, SRC_FILTER
-  ))
-  else $error("sfx_cfg_chk: bad error event from the filter");
+  for (genvar e = 0; e < FILTER_EVENTS; e++) begin : g_filter
+    a_err_filter :
+    assert property (@(posedge clk) disable iff (!rst_n) well_formed(err_filter[e], SRC_FILTER))
+    else $error("sfx_cfg_chk: bad error event %0d from the filter", e);
+  end
 
-  for (genvar l = 0; l < LINKS; l++) begin : g_link
+  for (genvar e = 0; e < LINKS * LINK_EVENTS; e++) begin : g_link
     a_err_link :
     assert property (@(posedge clk) disable iff (!rst_n) well_formed(
-        err_link[l].valid, err_link[l].code, err_link[l].source, err_source_e'(SRC_LINK0 + 4'(l))
+        err_link[e], err_source_e'(SRC_LINK0 + 4'(e / LINK_EVENTS))
     ))
-    else $error("sfx_cfg_chk: bad error event from link %0d", l);
+    else $error("sfx_cfg_chk: bad error event %0d from link %0d", e, e / LINK_EVENTS);
   end
 
 endmodule

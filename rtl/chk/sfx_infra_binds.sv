@@ -10,7 +10,13 @@ bind sfx_ram_1r1w sfx_ram_chk #(
 );
 
 bind sfx_cfg sfx_cfg_chk #(
-    .LINKS(LINKS)
+    .LINKS        (LINKS),
+    .FP_EVENTS    (FP_EVENTS),
+    .OT_EVENTS    (OT_EVENTS),
+    .IT_EVENTS    (IT_EVENTS),
+    .XS_EVENTS    (XS_EVENTS),
+    .FILTER_EVENTS(FILTER_EVENTS),
+    .LINK_EVENTS  (LINK_EVENTS)
 ) u_cfg_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -18,6 +24,7 @@ bind sfx_cfg sfx_cfg_chk #(
     .apb_penable(apb_penable),
     .apb_pready (apb_pready),
     .apb_pslverr(apb_pslverr),
+    .irq        (irq),
     .isolated   (isolated_q),
     .err_fp     (err_fp),
     .err_ot     (err_ot),
