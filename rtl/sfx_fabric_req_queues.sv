@@ -49,20 +49,12 @@ module sfx_fabric_req_queues
   /* verilator lint_on UNUSEDSIGNAL */
   logic error_found;
 
-  // INPUT REGISTER
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid <= 1'b0;
-    end else begin
-      in_valid <= fab_req_in_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fab_req_in_valid) in_req <= fab_req_in;
-  end
-
   // ADDRESS DECODE
+  // The request is decoded straight from the port and written to its queue
+  // at the end of its arrival cycle, so the arbiter sees it one cycle later.
+  assign in_valid = fab_req_in_valid;
+  assign in_req   = fab_req_in;
+
   sfx_addr_decode u_decode (
       .map (cfg.addr_map),
       .addr(in_req.addr),
