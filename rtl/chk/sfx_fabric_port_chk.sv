@@ -42,7 +42,12 @@ module sfx_fabric_port_chk
     input fab_dat_t                  ot_dat_data,
     input logic                      it_dat_valid,
     input logic                      it_dat_ready,
-    input fab_dat_t                  it_dat_data
+    input fab_dat_t                  it_dat_data,
+
+    // Writes of the self-snoop and data FIFOs. They default to idle, so their
+    // reset check holds trivially until the bind connects them.
+    input logic self_push = 1'b0,
+    input logic dat_push  = 1'b0
 );
 
   // Reset edges seen so far. Checker state starts from its initial value
@@ -61,6 +66,19 @@ module sfx_fabric_port_chk
   assert property (@(posedge clk) !rst_n && reset_edges != 0 |-> fab_req_in_credit == '0 && !fab_snp_in_credit && !fab_rsp_in_credit && !fab_dat_in_credit &&
       !fab_req_out_valid && !fab_snp_out_valid && !fab_rsp_out_valid && !fab_dat_out_valid)
   else $error("fabric port active during reset");
+
+  // Nothing from the fabric enters a queue while rst_n is low.
+  a_no_ingress_in_reset :
+  assert property (@(posedge clk) !rst_n |-> request_push == '0 && !rsp_push && !foreign_push &&
+      !self_push && !dat_push)
+  else $error("fabric port took a message during reset");
+
+  // The first cycle after reset has no egress credit yet.
+  a_no_egress_first_cycle :
+  assert property (@(posedge clk) rst_n && !$past(
+      rst_n
+  ) |-> !fab_req_out_valid && !fab_snp_out_valid && !fab_rsp_out_valid && !fab_dat_out_valid)
+  else $error("fabric port sent in the first cycle after reset");
 
   // INGRESS BOUNDS
   // An overflow means the fabric sent without a credit.

@@ -34,9 +34,14 @@ bind sfx_cfg sfx_cfg_chk #(
     .err_link   (err_link)
 );
 
-bind sfx_power_mgr sfx_power_mgr_chk u_power_mgr_chk (
+bind sfx_power_mgr sfx_power_mgr_chk #(
+    .LINKS(LINKS)
+) u_power_mgr_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .way_empty    (way_empty),
-    .way_retain_in(way_retain_in)
+    .way_retain_in(way_retain_in),
+    .link_usable  (link_usable),
+    .tx_valid     (tx_valid),
+    .link_pm      (link_pm)
 );
