@@ -3,12 +3,12 @@ module sfx_cfg
   import sfx_pkg::*;
 #(
     parameter  int SOCKETS       = 2,
-    parameter  int FP_EVENTS     = 2,                      // error events per unit and cycle
+    parameter  int FP_EVENTS     = 2,           // error events per unit and cycle
     parameter  int OT_EVENTS     = 1,
     parameter  int IT_EVENTS     = 1,
     parameter  int XS_EVENTS     = 1,
     parameter  int FILTER_EVENTS = 1,
-    parameter  int LINK_EVENTS   = 1,                      // per link
+    parameter  int LINK_EVENTS   = 1,           // per link
     localparam int LINKS         = SOCKETS - 1
 ) (
     input logic    clk,
@@ -46,12 +46,12 @@ module sfx_cfg
     input logic      [31:0] cycles,
 
     // ERROR EVENTS
-    input err_event_t err_fp    [    FP_EVENTS],
-    input err_event_t err_ot    [    OT_EVENTS],
-    input err_event_t err_it    [    IT_EVENTS],
-    input err_event_t err_xs    [    XS_EVENTS],
-    input err_event_t err_filter[FILTER_EVENTS],
-    input err_event_t err_link  [ LINKS*LINK_EVENTS],  // link l at l * LINK_EVENTS
+    input err_event_t err_fp    [        FP_EVENTS],
+    input err_event_t err_ot    [        OT_EVENTS],
+    input err_event_t err_it    [        IT_EVENTS],
+    input err_event_t err_xs    [        XS_EVENTS],
+    input err_event_t err_filter[    FILTER_EVENTS],
+    input err_event_t err_link  [LINKS*LINK_EVENTS],  // link l at l * LINK_EVENTS
 
     output logic irq
 );
@@ -439,7 +439,7 @@ module sfx_cfg
   assign err_clear = (write && offset == REG_ERR_STATUS) ? apb_pwdata[ERR_BITS-1:0] : '0;
 
   sfx_cfg_err_log #(
-      .EVENTS(EVENTS)
+      .SOURCES(EVENTS)
   ) u_err_log (
       .clk        (clk),
       .rst_n      (rst_n),

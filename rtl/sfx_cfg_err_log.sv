@@ -2,14 +2,14 @@
 module sfx_cfg_err_log
   import sfx_pkg::*;
 #(
-    parameter  int EVENTS   = 8,
+    parameter int SOURCES = 8,  // event ports
     localparam int ERR_BITS = 2 ** $bits(err_code_e),
-    localparam int COUNT_W  = 32
+    localparam int COUNT_W = 32
 ) (
     input logic clk,
     input logic rst_n,
 
-    input err_event_t events[EVENTS],  // a lower index wins the first-error capture
+    input err_event_t events[SOURCES],  // a lower index wins the first-error capture
     input err_event_t reset_event,  // logged by the reset itself, sampled while rst_n is low
     input logic [ERR_BITS-1:0] clear,  // ones written to ERR_STATUS
 
@@ -19,21 +19,21 @@ module sfx_cfg_err_log
     output logic       [ COUNT_W-1:0] crc_count
 );
 
-  localparam int EVENT_COUNT_W = $clog2(EVENTS + 1);
+  localparam int SOURCE_W = $clog2(SOURCES + 1);
 
-  logic       [       EVENTS-1:0] counted;  // valid event with a defined code
-  logic       [       EVENTS-1:0] crc_event;
-  logic       [     ERR_BITS-1:0] event_bits;
-  logic       [     ERR_BITS-1:0] status_kept;
-  logic                           rearm;
-  logic                           any_event;
-  err_event_t                     winner;
-  logic       [EVENT_COUNT_W-1:0] total_events;
-  logic       [EVENT_COUNT_W-1:0] crc_events;
-  logic       [        COUNT_W:0] total_sum;
-  logic       [        COUNT_W:0] crc_sum;
-  logic                           reset_logged;
-  logic       [     ERR_BITS-1:0] reset_bits;
+  logic       [ SOURCES-1:0] counted;  // valid event with a defined code
+  logic       [ SOURCES-1:0] crc_event;
+  logic       [ERR_BITS-1:0] event_bits;
+  logic       [ERR_BITS-1:0] status_kept;
+  logic                      rearm;
+  logic                      any_event;
+  err_event_t                winner;
+  logic       [SOURCE_W-1:0] total_events;
+  logic       [SOURCE_W-1:0] crc_events;
+  logic       [   COUNT_W:0] total_sum;
+  logic       [   COUNT_W:0] crc_sum;
+  logic                      reset_logged;
+  logic       [ERR_BITS-1:0] reset_bits;
 
   function automatic logic defined_code(err_code_e code);
     return code >= ERR_UNMAPPED && code <= ERR_REMOTE_ERROR;
@@ -41,7 +41,7 @@ module sfx_cfg_err_log
 
   // EVENTS OF THIS CYCLE
   always_comb begin
-    for (int s = 0; s < EVENTS; s++) begin
+    for (int s = 0; s < SOURCES; s++) begin
       counted[s]   = events[s].valid && defined_code(events[s].code);
       crc_event[s] = counted[s] && events[s].code == ERR_CRC;
     end
@@ -49,7 +49,7 @@ module sfx_cfg_err_log
 
   always_comb begin
     event_bits = '0;
-    for (int s = 0; s < EVENTS; s++) begin
+    for (int s = 0; s < SOURCES; s++) begin
       if (counted[s]) begin
         event_bits[events[s].code] = 1'b1;
       end
@@ -58,7 +58,7 @@ module sfx_cfg_err_log
 
   always_comb begin
     winner = '0;
-    for (int s = EVENTS - 1; s >= 0; s--) begin
+    for (int s = SOURCES - 1; s >= 0; s--) begin
       if (counted[s] && !crc_event[s]) begin
         winner = events[s];
       end
@@ -71,8 +71,9 @@ module sfx_cfg_err_log
   // EVENT OF THE RESET
   // A bridge-only reset is logged while rst_n is low, so the log already
   // holds it in the first cycle after reset and irq can follow one cycle later.
-  assign reset_logged = reset_event.valid && defined_code(reset_event.code) &&
-      reset_event.code != ERR_CRC;
+  assign reset_logged = reset_event.valid && defined_code(
+      reset_event.code
+  ) && reset_event.code != ERR_CRC;
 
   always_comb begin
     reset_bits = '0;
@@ -110,9 +111,9 @@ module sfx_cfg_err_log
   always_comb begin
     total_events = '0;
     crc_events   = '0;
-    for (int s = 0; s < EVENTS; s++) begin
-      total_events = total_events + EVENT_COUNT_W'(counted[s] && !crc_event[s]);
-      crc_events   = crc_events + EVENT_COUNT_W'(crc_event[s]);
+    for (int s = 0; s < SOURCES; s++) begin
+      total_events = total_events + SOURCE_W'(counted[s] && !crc_event[s]);
+      crc_events   = crc_events + SOURCE_W'(crc_event[s]);
     end
   end
 

@@ -18,7 +18,7 @@ module sfx_fabric_req_queues
     input  logic     err_comp_ready,
 
     output logic       unmapped_valid,  // request to an unmapped or local address
-    output logic       stray_valid,  // request from a node that is no requester
+    output logic       stray_valid,     // request from a node that is no requester
     output line_addr_t request_addr
 );
 

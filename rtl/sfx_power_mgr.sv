@@ -32,12 +32,12 @@ module sfx_power_mgr
     output logic       [LINKS-1:0] link_wake,             // work for the link is on its way
 
     // LINK ACTIVITY
-    input  logic          [LINKS-1:0] link_usable,  // up, not fatal, not isolated
+    input  logic          [LINKS-1:0] link_usable,         // up, not fatal, not isolated
     input  logic          [LINKS-1:0] tx_valid,
     input  flit_trailer_t             tx_trailer [LINKS],
-    output logic          [LINKS-1:0] data_first,  // data flit sent for the first time
-    output logic          [LINKS-1:0] slot,  // flit slot while up and active
-    output logic          [LINKS-1:0] replayed,  // sequenced flit sent again
+    output logic          [LINKS-1:0] data_first,          // data flit sent for the first time
+    output logic          [LINKS-1:0] slot,                // flit slot while up and active
+    output logic          [LINKS-1:0] replayed,            // sequenced flit sent again
 
     // COUNTERS
     output logic [31:0] sleep_cycles   [LINKS],
@@ -143,7 +143,7 @@ module sfx_power_mgr
   // numbers below it.
   logic [LINKS-1:0] sequenced;
   logic [LINKS-1:0] fresh;
-  logic [SEQ_W-1:0] next_seq[LINKS];
+  logic [SEQ_W-1:0] next_seq  [LINKS];
 
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin

@@ -70,32 +70,32 @@ module tb_cfg;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                   clk = 1'b0;
-  logic                   rst_n = 1'b0;
-  logic                   rst_platform = 1'b1;
-  socket_t                socket_id = 2'd1;
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  rst_platform = 1'b1;
+  socket_t               socket_id = 2'd1;
 
-  logic                   psel = 1'b0;
-  logic                   penable = 1'b0;
-  logic                   pwrite = 1'b0;
-  logic       [     11:0] paddr = '0;
-  logic       [     31:0] pwdata = '0;
-  logic       [     31:0] prdata;
-  logic                   pready;
-  logic                   pslverr;
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic      [     11:0] paddr = '0;
+  logic      [     31:0] pwdata = '0;
+  logic      [     31:0] prdata;
+  logic                  pready;
+  logic                  pslverr;
 
-  logic                   filter_ready = 1'b0;
-  logic       [LINKS-1:0] link_up = '0;
-  logic       [LINKS-1:0] link_fatal = '0;
-  logic       [LINKS-1:0] link_data_first = '0;
-  logic       [LINKS-1:0] link_slot = '0;
-  logic       [LINKS-1:0] link_replayed = '0;
-  pm_state_e              link_pm             [LINKS];
-  logic       [     31:0] link_sleep_cycles   [LINKS];
-  logic       [     31:0] link_standby_cycles [LINKS];
-  logic       [     31:0] group_on_cycles = '0;
-  logic       [     31:0] cycles = '0;
-  logic                   irq;
+  logic                  filter_ready = 1'b0;
+  logic      [LINKS-1:0] link_up = '0;
+  logic      [LINKS-1:0] link_fatal = '0;
+  logic      [LINKS-1:0] link_data_first = '0;
+  logic      [LINKS-1:0] link_slot = '0;
+  logic      [LINKS-1:0] link_replayed = '0;
+  pm_state_e             link_pm              [LINKS];
+  logic      [     31:0] link_sleep_cycles    [LINKS];
+  logic      [     31:0] link_standby_cycles  [LINKS];
+  logic      [     31:0] group_on_cycles = '0;
+  logic      [     31:0] cycles = '0;
+  logic                  irq;
 
   // ERROR EVENT PORTS
   // One slot per event port of the bridge, in source order: the fabric
@@ -159,21 +159,21 @@ module tb_cfg;
       .SOCKETS  (SOCKETS),
       .FP_EVENTS(FP_EVENTS)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rst_platform(rst_platform),
-      .socket_id   (socket_id),
-      .apb_psel    (psel),
-      .apb_penable (penable),
-      .apb_pwrite  (pwrite),
-      .apb_paddr   (paddr),
-      .apb_pwdata  (pwdata),
-      .apb_prdata  (prdata),
-      .apb_pready  (pready),
-      .apb_pslverr (pslverr),
-      .cfg         (cfg.cfg),
-      .filter_ready(filter_ready),
-      .link_up     (link_up),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rst_platform       (rst_platform),
+      .socket_id          (socket_id),
+      .apb_psel           (psel),
+      .apb_penable        (penable),
+      .apb_pwrite         (pwrite),
+      .apb_paddr          (paddr),
+      .apb_pwdata         (pwdata),
+      .apb_prdata         (prdata),
+      .apb_pready         (pready),
+      .apb_pslverr        (pslverr),
+      .cfg                (cfg.cfg),
+      .filter_ready       (filter_ready),
+      .link_up            (link_up),
       .link_fatal         (link_fatal),
       .link_data_first    (link_data_first),
       .link_slot          (link_slot),
@@ -183,13 +183,13 @@ module tb_cfg;
       .link_standby_cycles(link_standby_cycles),
       .group_on_cycles    (group_on_cycles),
       .cycles             (cycles),
-      .err_fp      (err_fp),
-      .err_ot      (err_ot),
-      .err_it      (err_it),
-      .err_xs      (err_xs),
-      .err_filter  (err_filter),
-      .err_link    (err_link),
-      .irq         (irq)
+      .err_fp             (err_fp),
+      .err_ot             (err_ot),
+      .err_it             (err_it),
+      .err_xs             (err_xs),
+      .err_filter         (err_filter),
+      .err_link           (err_link),
+      .irq                (irq)
   );
 
   bind sfx_cfg sfx_cfg_chk #(
@@ -730,9 +730,10 @@ module tb_cfg;
     end
     matched = 1'b0;
     foreach (model_first_options[i]) begin
-      if (first == first_word(model_first_options[i].code, model_first_options[i].source) &&
-          low == model_first_options[i].addr[31:0] &&
-          high == 32'(model_first_options[i].addr[LINE_W-1:32])) begin
+      if (first == first_word(
+              model_first_options[i].code, model_first_options[i].source
+          ) && low == model_first_options[i].addr[31:0] &&
+              high == 32'(model_first_options[i].addr[LINE_W-1:32])) begin
         matched = 1'b1;
       end
     end
@@ -758,7 +759,9 @@ module tb_cfg;
   function automatic err_event_t random_event(int slot);
     err_code_e code;
     if (slot >= SLOT_LINK0) begin
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: code = ERR_CRC;
         1: code = ERR_REPLAY_LIMIT;
         default: code = ERR_LINK_DOWN;
@@ -781,7 +784,7 @@ module tb_cfg;
 
     model_clear_all();
     model_count = '0;
-    model_crc = '0;
+    model_crc   = '0;
     for (int e = 0; e < EVENTS; e++) begin
       addr[e] = line_addr_t'({$urandom(), $urandom()});
     end
@@ -818,7 +821,7 @@ module tb_cfg;
     model_clear_all();
     for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
     cycle_events[SLOT_FILTER] = make_event(ERR_NO_ENTRY, SRC_FILTER, addr[1]);
-    cycle_events[SLOT_LINK0] = make_event(ERR_LINK_DOWN, SRC_LINK0, '0);
+    cycle_events[SLOT_LINK0]  = make_event(ERR_LINK_DOWN, SRC_LINK0, '0);
     drive_cycle(cycle_events);
     for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
     cycle_events[SLOT_FP_REQUEST] = make_event(ERR_UNMAPPED, SRC_FABRIC_PORT, addr[2]);
@@ -830,7 +833,9 @@ module tb_cfg;
     for (int burst = 0; burst < 40; burst++) begin
       apb_write(ERR_STATUS, 32'hFFFF_FFFF);
       model_clear_all();
-      repeat ($urandom_range(1, 12)) begin
+      repeat ($urandom_range(
+          1, 12
+      )) begin
         for (int e = 0; e < EVENTS; e++) begin
           cycle_events[e] = ($urandom_range(99) < 40) ? random_event(e) : '0;
         end
@@ -868,9 +873,10 @@ module tb_cfg;
     regs.push_back('{"IRQ_ENABLE", IRQ_ENABLE, 32'h0F0, 32'h0000_01FE});
     regs.push_back('{"IRQ_STATUS", IRQ_STATUS, 32'h0, 32'h0});
     for (int r = 0; r < ADDR_RANGES; r++) begin
-      regs.push_back('{$sformatf("ADDR_BASE %0d", r), MAP_BASE + 12'(16 * r), 32'h0, 32'h0FFF_FFFF});
+      regs.push_back('{$sformatf("ADDR_BASE %0d", r), MAP_BASE + 12'(16 * r), 32'h0, 32'h0FFF_FFFF
+                     });
       regs.push_back('{$sformatf("ADDR_LIMIT %0d", r), MAP_BASE + 12'(16 * r + 4), 32'h0,
-                       32'h0FFF_FFFF});
+                     32'h0FFF_FFFF});
       regs.push_back('{$sformatf("ADDR_ATTR %0d", r), MAP_BASE + 12'(16 * r + 8), 32'h0, 32'h31});
     end
     regs.push_back('{"LINK_DATA_FIRST 0", LINK_DATA_FIRST, 32'h0, 32'h0});

@@ -221,20 +221,20 @@ module tb_wrap;
   localparam int WINDOW = 64;
   localparam int SEQ_W = sfx_pkg::SEQ_W;
 
-  sfx_pkg::pm_state_e            link_pm       [1];
-  logic               [     0:0] link_usable = '0;
-  logic               [     0:0] tx_valid = '0;
-  sfx_pkg::flit_trailer_t        tx_trailer    [1];
-  logic               [     0:0] data_first;
-  logic               [     0:0] slot;
-  logic               [     0:0] replayed;
-  logic               [SEQ_W-1:0] next_new = '0;
-  logic               [SEQ_W-1:0] resend = '0;
-  int unsigned                   sent = 0;  // sequenced flits since reset
-  bit                            replaying = 1'b0;
-  logic               [     2:0] expected = '0;  // data_first, slot, replayed
-  int unsigned                   strobe_counts [3];
-  int unsigned                   strobe_errors = 0;
+  sfx_pkg::pm_state_e                 link_pm                                      [1];
+  logic                   [      0:0] link_usable = '0;
+  logic                   [      0:0] tx_valid = '0;
+  sfx_pkg::flit_trailer_t             tx_trailer                                   [1];
+  logic                   [      0:0] data_first;
+  logic                   [      0:0] slot;
+  logic                   [      0:0] replayed;
+  logic                   [SEQ_W-1:0] next_new = '0;
+  logic                   [SEQ_W-1:0] resend = '0;
+  int unsigned                        sent = 0;  // sequenced flits since reset
+  bit                                 replaying = 1'b0;
+  logic                   [      2:0] expected = '0;  // data_first, slot, replayed
+  int unsigned                        strobe_counts                                [3];
+  int unsigned                        strobe_errors = 0;
 
   initial begin
     link_pm[0] = sfx_pkg::PM_ACTIVE;

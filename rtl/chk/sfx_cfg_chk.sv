@@ -18,12 +18,12 @@ module sfx_cfg_chk
     input logic       apb_pslverr,
     input logic       irq,
     input logic       isolated,
-    input err_event_t err_fp    [    FP_EVENTS],
-    input err_event_t err_ot    [    OT_EVENTS],
-    input err_event_t err_it    [    IT_EVENTS],
-    input err_event_t err_xs    [    XS_EVENTS],
-    input err_event_t err_filter[FILTER_EVENTS],
-    input err_event_t err_link  [ LINKS*LINK_EVENTS]
+    input err_event_t err_fp     [        FP_EVENTS],
+    input err_event_t err_ot     [        OT_EVENTS],
+    input err_event_t err_it     [        IT_EVENTS],
+    input err_event_t err_xs     [        XS_EVENTS],
+    input err_event_t err_filter [    FILTER_EVENTS],
+    input err_event_t err_link   [LINKS*LINK_EVENTS]
 );
 
   // APB

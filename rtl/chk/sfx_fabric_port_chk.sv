@@ -47,7 +47,7 @@ module sfx_fabric_port_chk
     // Writes of the self-snoop and data FIFOs. They default to idle, so their
     // reset check holds trivially until the bind connects them.
     input logic self_push = 1'b0,
-    input logic dat_push  = 1'b0
+    input logic dat_push = 1'b0
 );
 
   // Reset edges seen so far. Checker state starts from its initial value

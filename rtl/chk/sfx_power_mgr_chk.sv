@@ -4,13 +4,13 @@ module sfx_power_mgr_chk
 #(
     parameter int LINKS = 1
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [FILTER_WAYS-1:0] way_empty,
-    input logic [FILTER_WAYS-1:0] way_retain_in,
-    input logic [      LINKS-1:0] link_usable,
-    input logic [      LINKS-1:0] tx_valid,
-    input pm_state_e              link_pm      [LINKS]
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic      [FILTER_WAYS-1:0] way_empty,
+    input logic      [FILTER_WAYS-1:0] way_retain_in,
+    input logic      [      LINKS-1:0] link_usable,
+    input logic      [      LINKS-1:0] tx_valid,
+    input pm_state_e                   link_pm      [LINKS]
 );
 
   // RETAINED WAYS ARE EMPTY
