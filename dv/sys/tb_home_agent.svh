@@ -186,7 +186,7 @@ class tb_home_agent;
     if (entry.with_data) write_memory(entry.req.addr, entry.snoop_data, "snoop data to memory");
     value = read_memory(entry.req.addr);
     if (entry.req.op != FREQ_RD_SHARED) state = GRANT_M;
-    else state = entry.keep ? GRANT_S : GRANT_E;
+    else state = entry.keep || entry.with_data ? GRANT_S : GRANT_E;
     dat = '0;
     dat.op = FDAT_DATA;
     dat.dst = entry.req.src;
