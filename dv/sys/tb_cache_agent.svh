@@ -66,6 +66,8 @@ class tb_cache_agent;
   bit sequential = 0;  // walk the pool in order instead of at random
   int cursor = 0;
   tb_op_t script[$];
+  bit hold_acks = 0;  // CompAcks wait while set
+  bit hold_snoops = 0;  // snoop answers wait while set
 
   // RESULTS
   longint accesses;
@@ -98,6 +100,8 @@ class tb_cache_agent;
     script.delete();
     budget = 0;
     issue_pm = 0;
+    hold_acks = 0;
+    hold_snoops = 0;
   endfunction
 
   function bit idle();
@@ -458,8 +462,8 @@ class tb_cache_agent;
 
   // CYCLE
   function void tick();
-    while (snoops.size() != 0 && snoops[0].ready <= tb_cfg::now) answer_snoop(snoops.pop_front());
-    while (acks.size() != 0 && acks[0].ready <= tb_cfg::now) fabric.ca_response(acks.pop_front().rsp);
+    while (!hold_snoops && snoops.size() != 0 && snoops[0].ready <= tb_cfg::now) answer_snoop(snoops.pop_front());
+    while (!hold_acks && acks.size() != 0 && acks[0].ready <= tb_cfg::now) fabric.ca_response(acks.pop_front().rsp);
     send_writebacks();
     stimulus();
     if (tb_cfg::now % 256 == 0) watchdog();

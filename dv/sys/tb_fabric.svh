@@ -43,6 +43,15 @@ class tb_fabric;
   int egress_owed[CLASSES];  // credits to pulse
   int egress_held[CLASSES];  // credits the bridge holds
   bit egress_hold[CLASSES];  // stop pulsing, for the out-of-credit test
+  bit snoop_held[line_addr_t];  // home snoops of these lines wait before the bridge
+
+  // BACKPRESSURE
+  // Each cycle an offer to the bridge or a credit pulse to it is skipped with
+  // this chance, but never more than stall_max cycles in a row, so the fabric
+  // stays within the fairness bound B of the completion bound.
+  int stall_pm = 0;
+  int stall_max = 8;
+  int stalled[2 * CLASSES];
 
   tb_combine_t combine[int];  // home snoops by home_tag, bridge snoops by 256 + tag
 
@@ -60,7 +69,16 @@ class tb_fabric;
   longint bridge_snoops;
   longint bridge_requests;
   longint snoop_txn_deviations;  // bridge snoops with a nonzero req_txn
+  int snoops_by_line[line_addr_t];  // bridge snoops
   longint messages_in;
+
+  // DAT ingress occupancy, per cycle
+  longint dat_offered;  // a beat offered to the bridge
+  longint dat_no_credit;  // a beat pending, no DAT credit from the bridge
+  longint dat_held;  // a beat pending and a credit held, not offered by the testbench
+  longint dat_empty;  // no beat pending
+  longint dat_starved;  // no beat pending while the bridge had a DAT credit free
+  longint req_pending;  // requester-cycles with a request queued and no credit from the bridge
 
   static tb_fabric sockets[$];
 
@@ -119,6 +137,8 @@ class tb_fabric;
     rsp_credit = 0;
     dat_credit = 0;
     combine.delete();
+    snoop_held.delete();
+    foreach (stalled[k]) stalled[k] = 0;
     egress_limit[CLASS_REQ] = tb_cfg::credits_req;
     egress_limit[CLASS_WB]  = tb_cfg::credits_wb;
     egress_limit[CLASS_SNP] = tb_cfg::credits_snp;
@@ -196,6 +216,8 @@ class tb_fabric;
     use_egress(CLASS_SNP, "snoop");
     key = 256 + int'(snp.home_tag);
     bridge_snoops++;
+    if (snoops_by_line.exists(snp.addr)) snoops_by_line[snp.addr]++;
+    else snoops_by_line[snp.addr] = 1;
     if (combine.exists(key)) tb_error($sformatf("socket %0d: bridge snoop tag %h reused while open", socket, snp.home_tag));
     if (snp.req_node != NODE_BRIDGE || snp.home_node != NODE_BRIDGE || snp.self_snoop)
       tb_error($sformatf("socket %0d: bridge snoop with req_node %0d home_node %0d self_snoop %0d", socket, snp.req_node,
@@ -377,13 +399,39 @@ class tb_fabric;
   // CYCLE
   // Bridge outputs of this cycle are handled first, then the agents run, then
   // the next inputs of the bridge are chosen.
+  function bit stall(int channel);
+    if (stall_pm == 0 || stalled[channel] >= stall_max || !tb_rng::chance(stall_pm)) begin
+      stalled[channel] = 0;
+      return 0;
+    end
+    stalled[channel]++;
+    return 1;
+  endfunction
+
+  function int bridge_snoops_of(line_addr_t line);
+    return snoops_by_line.exists(line) ? snoops_by_line[line] : 0;
+  endfunction
+
+  function int next_snoop_of(line_addr_t line);
+    foreach (snp_queue[k]) if (snp_queue[k].addr == line) return k;
+    return -1;
+  endfunction
+
+  // First snoop for the bridge whose line is not held, -1 if none.
+  function int next_snoop();
+    foreach (snp_queue[k]) if (!snoop_held.exists(snp_queue[k].addr)) return k;
+    return -1;
+  endfunction
+
   function void tick();
     int a;
+    int k_snp;
     for (int k = 0; k < REQUESTERS; k++) agent[k].tick();
     home.tick();
 
     req_in_valid = 0;
-    for (int k = 0; k < REQUESTERS; k++) begin
+    for (int k = 0; k < REQUESTERS; k++) if (req_queue[k].size() != 0 && req_credit[k] == 0) req_pending++;
+    if (!stall(CLASS_REQ)) for (int k = 0; k < REQUESTERS; k++) begin
       a = (req_pointer + k) % REQUESTERS;
       if (req_queue[a].size() != 0 && req_credit[a] > 0) begin
         req_in_valid = 1;
@@ -395,28 +443,37 @@ class tb_fabric;
     end
 
     snp_in_valid = 0;
-    if (snp_queue.size() != 0 && (snp_queue[0].self_snoop || snp_credit > 0)) begin
+    k_snp = next_snoop();
+    if (k_snp >= 0 && (snp_queue[k_snp].self_snoop || snp_credit > 0) && !stall(CLASS_SNP)) begin
       snp_in_valid = 1;
-      snp_in = snp_queue.pop_front();
+      snp_in = snp_queue[k_snp];
+      snp_queue.delete(k_snp);
       if (!snp_in.self_snoop) snp_credit--;
     end
 
     rsp_in_valid = 0;
-    if (rsp_queue.size() != 0 && rsp_credit > 0) begin
+    if (rsp_queue.size() != 0 && rsp_credit > 0 && !stall(CLASS_RSP)) begin
       rsp_in_valid = 1;
       rsp_in = rsp_queue.pop_front();
       rsp_credit--;
     end
 
     dat_in_valid = 0;
-    if (dat_queue.size() != 0 && dat_credit > 0) begin
+    if (dat_queue.size() == 0) begin
+      dat_empty++;
+      if (dat_credit > 0) dat_starved++;
+    end
+    else if (dat_credit == 0) dat_no_credit++;
+    else if (stall(CLASS_DAT)) dat_held++;
+    else begin
       dat_in_valid = 1;
       dat_in = dat_queue.pop_front();
       dat_credit--;
+      dat_offered++;
     end
 
     for (int c = 0; c < CLASSES; c++) begin
-      credit_out[c] = egress_owed[c] > 0 && !egress_hold[c];
+      credit_out[c] = egress_owed[c] > 0 && !egress_hold[c] && !stall(CLASSES + c);
       if (credit_out[c]) begin
         egress_owed[c]--;
         egress_held[c]++;

@@ -400,6 +400,68 @@ function automatic void crc_self_test();
   if (tb_crc16(flit[CRC_MSG_W-1:0]) != flit[FLIT_W-1-:CRC_W]) $fatal(1, "monitor CRC fails on the data flit example");
 endfunction
 
+// READ LATENCY
+// Port monitor for one line at R: the cycle its RdShared is offered at the
+// fabric port and the cycle of its last Data beat to the requester.
+line_addr_t latency_line = '1;
+longint latency_offered;
+longint latency_done;
+int latency_beats;
+
+always @(posedge clk) begin
+  fab_req_t req;
+  fab_dat_t dat;
+  req = fab_req_t'(req_in[0]);
+  dat = fab_dat_t'(dat_out[0]);
+  if (rst_n && req_in_valid[0] === 1'b1 && req.addr == latency_line && req.op == FREQ_RD_SHARED) begin
+    latency_offered <= cycles_out_of_reset;
+    latency_beats <= 0;
+    latency_done <= -1;
+  end
+  if (rst_n && dat_out_valid[0] === 1'b1 && dat.addr == latency_line && dat.op == FDAT_DATA) begin
+    latency_beats <= latency_beats + 1;
+    if (latency_beats == BEATS_PER_LINE - 1) latency_done <= cycles_out_of_reset;
+  end
+end
+
+task automatic read_latency(input int a, input line_addr_t line, output longint cycles);
+  latency_line = line;
+  latency_done = -1;
+  script(0, a, 0, line);
+  run_script("latency read");
+  repeat (2) @(posedge clk);
+  if (latency_done < 0) $fatal(1, "latency read of line %h: no Data seen at the fabric port", line);
+  cycles = latency_done - latency_offered;
+endtask
+
+// The hit line is recorded with R as a sharer only, so the self-snoop is
+// answered from the filter without a link snoop. The allocation line has
+// never been read.
+task automatic test_lat_read();
+  line_addr_t hit_line;
+  longint hit;
+  longint allocation;
+  int snoops;
+  hit_line = home_line(1, 23000);
+  script(0, 0, 0, hit_line);
+  run_script("first reader");
+  script(0, 1, 0, hit_line);
+  run_script("second reader");
+  expect_state(0, 0, hit_line, ST_S);
+  repeat (200) @(posedge clk);
+  snoops = fabric[0].bridge_snoops_of(hit_line);
+  read_latency(2, hit_line, hit);
+  expect_state(0, 2, hit_line, ST_S);
+  if (fabric[0].bridge_snoops_of(hit_line) != snoops) tb_error("lat_read: the read of a shared line snooped socket 0");
+  repeat (200) @(posedge clk);
+  read_latency(3, home_line(1, 23001), allocation);
+  $display("lat_read: filter hit %0d cycles, filter allocation %0d cycles", hit, allocation);
+  if (hit > tb_cfg::request_bound || allocation > tb_cfg::request_bound)
+    tb_error($sformatf("lat_read: a read took longer than the completion bound of %0d cycles", tb_cfg::request_bound));
+endtask
+
+`include "tb_sys_model_tests.svh"
+
 // TEST SELECTION
 // Every test body runs in an initial process of its own, started once bring-up
 // is over. Verilator inlines every task into the process that calls it, and
@@ -445,7 +507,7 @@ initial begin
   // bound. Tests whose requesters never share a line use N_R = 1 and N_H = 0.
   if (tb_phy_cfg::error_ppm != 0) tb_cfg::request_bound = 38764680;
   else if (tb_phy_cfg::latency > 12) tb_cfg::request_bound = 3728680;
-  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16"}) tb_cfg::request_bound = 24964;
+  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16", "lat_read"}) tb_cfg::request_bound = 24964;
   // The bound checkers are switched off only to measure a figure past an
   // RTL assertion, and such a run never passes.
   if ($test$plusargs("rtl_asserts_off")) begin
@@ -488,3 +550,10 @@ end
 `SYS_TESTS({"eff_fresh", "eff_max_latency"}, begin saturating_reads(0, -1); measure_efficiency(test_name, 0); end)
 `SYS_TEST("eff_evicting", begin saturating_reads(1, -1); measure_efficiency(test_name, 1); end)
 `SYS_TEST("skew_16", test_skew(100))
+`SYS_TEST("lat_read", test_lat_read())
+`SYS_TEST("model_compack_before_move", test_model_compack_before_move())
+`SYS_TEST("model_snoop_misses_queued_wb", test_model_snoop_misses_queued_wb())
+`SYS_TEST("model_xsnp_write_after_answer", test_model_xsnp_write_after_answer())
+`SYS_TEST("model_move_bypass", test_model_move_bypass())
+`SYS_TEST("model_victim_before_lookup", test_model_victim_before_lookup())
+`SYS_TEST("model_self_snoop_own_eviction", test_model_self_snoop_own_eviction())

@@ -1,0 +1,223 @@
+// PROTOCOL MODEL COUNTEREXAMPLES
+// The sequences of the document Protocol models, section Counterexamples,
+// driven through the fabric ports. Socket 0 is the requesting socket R and
+// socket 1 the home socket H throughout.
+
+task automatic wait_until_agent_done(input int s, input int a, input string what);
+  int waited;
+  waited = 0;
+  while (agent(s, a).script.size() != 0 || agent(s, a).miss.size() != 0) begin
+    @(posedge clk);
+    if (++waited > tb_cfg::drain_limit)
+      $fatal(1, "[%0d] %s: agent %0d/%0d not done after %0d cycles", tb_cfg::now, what, s, a, waited);
+  end
+endtask
+
+function automatic int acks_waiting(int s, int first, int count);
+  int total;
+  total = 0;
+  for (int a = first; a < first + count; a++) total += agent(s, a).acks.size();
+  return total;
+endfunction
+
+task automatic wait_acks_waiting(input int s, input int first, input int count, input int wanted, input string what);
+  int waited;
+  waited = 0;
+  while (acks_waiting(s, first, count) < wanted) begin
+    @(posedge clk);
+    if (++waited > tb_cfg::drain_limit)
+      $fatal(1, "[%0d] %s: %0d of %0d grants arrived after %0d cycles", tb_cfg::now, what,
+             acks_waiting(s, first, count), wanted, waited);
+  end
+endtask
+
+function automatic void hold_acks(int s, int first, int count, bit hold);
+  for (int a = first; a < first + count; a++) agent(s, a).hold_acks = hold;
+endfunction
+
+// Sticky error bits of both bridges must be clear at the end.
+task automatic expect_no_errors();
+  logic [31:0] value;
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h040, value);
+    if (value != 0) tb_error($sformatf("socket %0d: ERR_STATUS reads %h, expected no error", s, value));
+  end
+endtask
+
+// CompAck before the move into the CompAck table. Agents 0 to 7 of R hold
+// the CompAcks of 32 reads, so every CompAck table entry at H is taken. One
+// more read must then wait for a free entry, and once an entry frees its
+// grant goes out and its CompAck comes back at once over the shortest PHY.
+task automatic test_model_compack_before_move();
+  line_addr_t line;
+  int next;
+  tb_cfg::ack_delay_min = 0;
+  tb_cfg::ack_delay_max = 0;
+  next = 0;
+  hold_acks(0, 0, 8, 1);
+  for (int a = 0; a < 8; a++) begin
+    agent(0, a).capacity = 8;
+    for (int k = 0; k < 4; k++) script(0, a, 0, home_line(1, 20000 + next++));
+  end
+  wait_acks_waiting(0, 0, 8, ACK_ENTRIES, "CompAck table fill");
+
+  for (int round = 0; round < 16; round++) begin
+    line = home_line(1, 20000 + next++);
+    script(0, 8 + round % 8, 0, line);
+    repeat (300) @(posedge clk);
+    if (agent(0, 8 + round % 8).miss.size() == 0)
+      tb_error($sformatf("round %0d: read of line %h completed while %0d CompAcks were held", round, line,
+                         acks_waiting(0, 0, 8)));
+
+    // free four entries, then take three of them again
+    agent(0, round % 8).hold_acks = 0;
+    wait_until_agent_done(0, 8 + round % 8, "read after the CompAck table freed");
+    while (agent(0, round % 8).acks.size() != 0) @(posedge clk);
+    agent(0, round % 8).hold_acks = 1;
+    for (int k = 0; k < 4; k++) script(0, round % 8, 0, home_line(1, 20000 + next++));
+    wait_acks_waiting(0, 0, 8, ACK_ENTRIES, "CompAck table refill");
+  end
+  hold_acks(0, 0, 8, 0);
+  run_script("release of the held CompAcks");
+  expect_no_errors();
+endtask
+
+// A remote snoop that misses a writeback still in the request queue. X holds
+// A in M with its WbReq queued behind a full outbound tracker. The snoop for
+// the home socket's RdOwn reaches the other agents of R, and X's answer is
+// held until X has received WbGo and sent WbData, so X answers from I. The
+// home requester must still read X's data.
+task automatic test_model_snoop_misses_queued_wb();
+  line_addr_t line;
+  longint requests_before;
+  int next;
+  int waited;
+  line = home_line(1, 21000);
+
+  // 64 held grants keep 64 home transactions open, and the home's own
+  // RdOwn must still start
+  fabric[1].home.max_active = 128;
+  script(0, 0, 1, line);
+  run_script("X takes the line in M");
+
+  // fill the outbound tracker with 64 reads whose CompAcks are held
+  requests_before = u_mon01.sent_vc[VC_REQ];
+  next = 0;
+  hold_acks(0, 1, 15, 1);
+  for (int a = 1; a < REQUESTERS; a++) begin
+    agent(0, a).capacity = 8;
+    agent(0, a).max_out = 8;
+    for (int k = 0; k < (a <= 4 ? 5 : 4); k++) script(0, a, 0, home_line(1, 21100 + next++));
+  end
+  while (u_mon01.sent_vc[VC_REQ] - requests_before < OUT_ENTRIES) @(posedge clk);
+  repeat (50) @(posedge clk);
+
+  agent(0, 0).hold_snoops = 1;
+  agent(0, 0).start_writeback(line);
+  repeat (50) @(posedge clk);
+  script(1, 0, 1, line);
+  waited = 0;
+  while (agent(0, 0).snoops.size() == 0 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (agent(0, 0).snoops.size() == 0 || !agent(0, 0).wb.exists(line) || agent(0, 0).wb[line].go)
+    tb_error("the remote snoop did not reach X ahead of its WbGo");
+
+  // a few outbound entries free and the writeback takes one
+  for (int a = 1; a < REQUESTERS; a++)
+    if (agent(0, a).acks.size() != 0) begin
+      agent(0, a).hold_acks = 0;
+      break;
+    end
+  while (agent(0, 0).wb.exists(line)) @(posedge clk);
+  repeat (20) @(posedge clk);
+  agent(0, 0).hold_snoops = 0;
+  hold_acks(0, 1, 15, 0);
+  run_script("home RdOwn after the crossing writeback");
+  expect_state(0, 0, line, ST_I);
+  expect_state(1, 0, line, ST_M);
+  expect_no_errors();
+endtask
+
+// A foreign snoop's filter write must not undo R's later CompAck write. R
+// owns A, the home socket takes A with RdOwn, and R asks for A again at a
+// swept offset while other reads of R keep the filter busy. A second RdOwn
+// at the home must then snoop R again.
+task automatic test_model_xsnp_write_after_answer();
+  line_addr_t line;
+  line_addr_t pool[$];
+  for (int k = 0; k < 512; k++) pool.push_back(home_line(1, 22500 + k));
+  random_traffic(0, 8, 8, pool, 400, 0, -1);
+  for (int offset = 0; offset < 64; offset += 2) begin
+    line = home_line(1, 22000 + offset);
+    script(0, 0, 1, line);
+    wait_until_agent_done(0, 0, "R owner");
+    script(1, 0, 1, line);
+    repeat (offset) @(posedge clk);
+    script(0, 1, 1, line);
+    wait_until_agent_done(1, 0, "home RdOwn");
+    wait_until_agent_done(0, 1, "second remote RdOwn");
+    script(1, 1, 1, line);
+    wait_until_agent_done(1, 1, "second home RdOwn");
+    expect_state(0, 1, line, ST_I);
+    expect_state(1, 1, line, ST_M);
+  end
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "background reads");
+  expect_no_errors();
+endtask
+
+// The allocation bypass must treat the move into the CompAck table as a
+// hand-over. Three same-line requests at H's inbound tracker on consecutive
+// cycles need three requesting sockets, because R's outbound tracker lets one
+// request per line cross the link at a time. The duo build has one, so the
+// sequence cannot be driven here and the test gives no verdict.
+task automatic test_model_move_bypass();
+  $fatal(1, "model_move_bypass: three requesting sockets are needed, the duo build has one");
+endtask
+
+// Fill filter set 17 at H with 16 lines held by R, the first one (A, in the
+// lowest way) by X. The self-snoop of Y's read of A is held in H's fabric
+// after the home agent has locked A, while Z's read of B in the same set
+// takes a way. The victim is A's way, so A is back-invalidated while Y's
+// inbound entry is active and before its lookup. With dirty set X holds A in
+// M, so the eviction must write A back while the home agent holds A for Y.
+task automatic victim_before_lookup(input bit dirty);
+  line_addr_t line_a;
+  line_addr_t line_b;
+  longint snoops_before;
+  int waited;
+  line_a = set_line(1, 17, 0);
+  line_b = set_line(1, 17, 16);
+  script(0, 0, dirty, line_a);
+  run_script("A at X");
+  for (int k = 1; k < FILTER_WAYS; k++) script(0, 2 + k % 13, 0, set_line(1, 17, k));
+  run_script("set full");
+  repeat (200) @(posedge clk);
+
+  fabric[1].snoop_held[line_a] = 1;
+  script(0, 1, 0, line_a);
+  waited = 0;
+  while (!fabric[1].home.lock.exists(line_a) || fabric[1].next_snoop_of(line_a) < 0) begin
+    @(posedge clk);
+    if (++waited > 10000) $fatal(1, "self-snoop of A never reached H's fabric");
+  end
+  snoops_before = fabric[0].bridge_snoops_of(line_a);
+  script(0, 15, 0, line_b);
+  wait_until_agent_done(0, 15, "read of B");
+  repeat (200) @(posedge clk);
+  if (fabric[0].bridge_snoops_of(line_a) == snoops_before) tb_error("the read of B did not evict A before A's self-snoop, sequence not reached");
+  fabric[1].snoop_held.delete(line_a);
+  run_script("read of A after its eviction");
+  if (agent(0, 1).state_of(line_a) == ST_I) tb_error("Y does not hold A after its read");
+  expect_no_errors();
+endtask
+
+task automatic test_model_victim_before_lookup();
+  victim_before_lookup(0);
+endtask
+
+task automatic test_model_self_snoop_own_eviction();
+  victim_before_lookup(1);
+endtask
