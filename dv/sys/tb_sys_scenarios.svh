@@ -326,6 +326,7 @@ function automatic void saturating_reads(bit evicting, int budget);
     agent(0, a).issue_pm = 1000;
     agent(0, a).store_pm = 0;
     agent(0, a).max_out = 8;
+    agent(0, a).capacity = 16;  // more lines than misses, so a full agent still issues
     agent(0, a).budget = budget;
   end
 endfunction
@@ -338,6 +339,7 @@ task automatic measure_efficiency(input string name, input bit evicting);
   longint data0;
   longint slots0;
   longint bi0;
+  longint source0[6];
   real efficiency;
   int waited;
   waited = 0;
@@ -358,12 +360,42 @@ task automatic measure_efficiency(input string name, input bit evicting);
   data0 = u_mon10.data_first;
   slots0 = u_mon10.slots;
   bi0 = u_mon10.back_invalidations;
+  source0 = '{fabric[1].dat_offered, fabric[1].dat_no_credit, fabric[1].dat_held, fabric[1].dat_empty,
+              fabric[0].req_pending, fabric[1].dat_starved};
   repeat (Window) @(posedge clk);
+  show_source(name, source0);
   efficiency = 100.0 * real'(u_mon10.data_first - data0) / real'(u_mon10.slots - slots0);
   $display("%s: link slot efficiency %0.2f %% over %0d slots (%0d first-time data flits, %0d back-invalidations, PHY latency %0d)",
            name, efficiency, u_mon10.slots - slots0, u_mon10.data_first - data0, u_mon10.back_invalidations - bi0,
            tb_phy_cfg::latency);
   if (efficiency < 85.0) tb_error($sformatf("%s: link slot efficiency %0.2f %% is below the 85 %% target", name, efficiency));
+endtask
+
+// The home socket's models must offer the bridge at least a line every two
+// cycles, one beat per cycle, for the link to be the bottleneck. The DAT
+// channel of socket 1 toward its bridge is sampled in every cycle of the
+// window, and so are the requests waiting at socket 0.
+task automatic show_source(input string name, input longint start[6]);
+  longint starved;
+  longint offered;
+  longint no_credit;
+  longint held;
+  longint empty;
+  longint requests;
+  offered = fabric[1].dat_offered - start[0];
+  no_credit = fabric[1].dat_no_credit - start[1];
+  held = fabric[1].dat_held - start[2];
+  empty = fabric[1].dat_empty - start[3];
+  requests = fabric[0].req_pending - start[4];
+  starved = fabric[1].dat_starved - start[5];
+  $display("%s: home DAT source %0.3f beats offered per cycle, %0d cycles waiting for a bridge credit, %0d held by the testbench, %0d with no beat pending (%0d of them with a credit free), over %0d cycles",
+           name, real'(offered) / real'(Window), no_credit, held, empty, starved, offered + no_credit + held + empty);
+  $display("%s: requester socket had %0.2f of its %0d requesters waiting for a request credit per cycle", name,
+           real'(requests) / real'(Window), REQUESTERS);
+  if (held != 0) tb_error($sformatf("%s: the testbench held home data in %0d cycles", name, held));
+  if (starved != 0)
+    tb_error($sformatf("%s: the home models left the bridge without data in %0d cycles while it had a DAT credit free",
+                       name, starved));
 endtask
 
 task automatic test_skew(input int reads);
