@@ -492,6 +492,20 @@ task automatic test_lat_read();
     tb_error($sformatf("lat_read: a read took longer than the completion bound of %0d cycles", tb_cfg::request_bound));
 endtask
 
+// WRITE-HEAVY TRAFFIC
+// Small caches and mostly stores, so most misses evict a dirty line and the
+// writebacks cross snoops of the same lines from both sockets.
+task automatic test_random_writeback(input int cycles);
+  line_addr_t pool[$];
+  mix_pool(pool, 32);
+  for (int k = 0; k < 32; k++) pool.push_back(set_line(1, 21, k));
+  for (int s = 0; s < SOCKETS; s++)
+    for (int a = 0; a < REQUESTERS; a++) agent(s, a).capacity = 2;
+  random_phase(pool, pool, 300, 800, cycles);
+  for (int s = 0; s < SOCKETS; s++)
+    if (fabric[s].home.wbs_done == 0) tb_error($sformatf("home %0d: no writeback data reached memory", s));
+endtask
+
 `include "tb_sys_model_tests.svh"
 
 // TEST SELECTION
@@ -519,6 +533,7 @@ bit test_body_done = 0;
 
 initial begin
   int seed;
+  int backpressure;
   ref_model = new();
   for (int s = 0; s < SOCKETS; s++) fabric[s] = new(s, ref_model);
   if (!$value$plusargs("test=%s", test_name)) test_name = "random_mix";
@@ -534,6 +549,8 @@ initial begin
   tb_rng::seed(longint'(seed));
   default_map();
   if ($value$plusargs("quantum=%d", quantum)) ;
+  if ($value$plusargs("backpressure=%d", backpressure))
+    for (int s = 0; s < SOCKETS; s++) fabric[s].stall_pm = backpressure;
 
   // Completion bound Treq of the interface specification, section Completion
   // bound. Tests whose requesters never share a line use N_R = 1 and N_H = 0.
@@ -578,7 +595,9 @@ end
 `SYS_TEST("class_out_of_credit", test_class_out_of_credit(test_cycles))
 `SYS_TEST("random_bit_errors", test_random_mix(test_cycles))
 `SYS_TEST("platform_reset_traffic", test_platform_reset_traffic(test_cycles))
-`SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303"}, test_random_mix(test_cycles))
+`SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303", "random_mix_404", "random_mix_505",
+            "random_mix_606"}, test_random_mix(test_cycles))
+`SYS_TEST("random_writeback", test_random_writeback(test_cycles))
 `SYS_TESTS({"eff_fresh", "eff_max_latency"}, begin saturating_reads(0, -1); measure_efficiency(test_name, 0); end)
 `SYS_TEST("eff_evicting", begin saturating_reads(1, -1); measure_efficiency(test_name, 1); end)
 `SYS_TEST("skew_16", test_skew(100))
