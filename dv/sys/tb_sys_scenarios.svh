@@ -326,6 +326,7 @@ function automatic void saturating_reads(bit evicting, int budget);
     agent(0, a).issue_pm = 1000;
     agent(0, a).store_pm = 0;
     agent(0, a).max_out = 8;
+    agent(0, a).capacity = 16;  // more lines than misses, so a full agent still issues
     agent(0, a).budget = budget;
   end
 endfunction
@@ -338,6 +339,7 @@ task automatic measure_efficiency(input string name, input bit evicting);
   longint data0;
   longint slots0;
   longint bi0;
+  longint source0[6];
   real efficiency;
   int waited;
   waited = 0;
@@ -358,12 +360,42 @@ task automatic measure_efficiency(input string name, input bit evicting);
   data0 = u_mon10.data_first;
   slots0 = u_mon10.slots;
   bi0 = u_mon10.back_invalidations;
+  source0 = '{fabric[1].dat_offered, fabric[1].dat_no_credit, fabric[1].dat_held, fabric[1].dat_empty,
+              fabric[0].req_pending, fabric[1].dat_starved};
   repeat (Window) @(posedge clk);
+  show_source(name, source0);
   efficiency = 100.0 * real'(u_mon10.data_first - data0) / real'(u_mon10.slots - slots0);
   $display("%s: link slot efficiency %0.2f %% over %0d slots (%0d first-time data flits, %0d back-invalidations, PHY latency %0d)",
            name, efficiency, u_mon10.slots - slots0, u_mon10.data_first - data0, u_mon10.back_invalidations - bi0,
            tb_phy_cfg::latency);
   if (efficiency < 85.0) tb_error($sformatf("%s: link slot efficiency %0.2f %% is below the 85 %% target", name, efficiency));
+endtask
+
+// The home socket's models must offer the bridge at least a line every two
+// cycles, one beat per cycle, for the link to be the bottleneck. The DAT
+// channel of socket 1 toward its bridge is sampled in every cycle of the
+// window, and so are the requests waiting at socket 0.
+task automatic show_source(input string name, input longint start[6]);
+  longint starved;
+  longint offered;
+  longint no_credit;
+  longint held;
+  longint empty;
+  longint requests;
+  offered = fabric[1].dat_offered - start[0];
+  no_credit = fabric[1].dat_no_credit - start[1];
+  held = fabric[1].dat_held - start[2];
+  empty = fabric[1].dat_empty - start[3];
+  requests = fabric[0].req_pending - start[4];
+  starved = fabric[1].dat_starved - start[5];
+  $display("%s: home DAT source %0.3f beats offered per cycle, %0d cycles waiting for a bridge credit, %0d held by the testbench, %0d with no beat pending (%0d of them with a credit free), over %0d cycles",
+           name, real'(offered) / real'(Window), no_credit, held, empty, starved, offered + no_credit + held + empty);
+  $display("%s: requester socket had %0.2f of its %0d requesters waiting for a request credit per cycle", name,
+           real'(requests) / real'(Window), REQUESTERS);
+  if (held != 0) tb_error($sformatf("%s: the testbench held home data in %0d cycles", name, held));
+  if (starved != 0)
+    tb_error($sformatf("%s: the home models left the bridge without data in %0d cycles while it had a DAT credit free",
+                       name, starved));
 endtask
 
 task automatic test_skew(input int reads);
@@ -400,6 +432,82 @@ function automatic void crc_self_test();
   if (tb_crc16(flit[CRC_MSG_W-1:0]) != flit[FLIT_W-1-:CRC_W]) $fatal(1, "monitor CRC fails on the data flit example");
 endfunction
 
+// READ LATENCY
+// Port monitor for one line at R: the cycle its RdShared is offered at the
+// fabric port and the cycle of its last Data beat to the requester.
+line_addr_t latency_line = '1;
+longint latency_offered;
+longint latency_done;
+int latency_beats;
+
+always @(posedge clk) begin
+  fab_req_t req;
+  fab_dat_t dat;
+  req = fab_req_t'(req_in[0]);
+  dat = fab_dat_t'(dat_out[0]);
+  if (rst_n && req_in_valid[0] === 1'b1 && req.addr == latency_line && req.op == FREQ_RD_SHARED) begin
+    latency_offered <= cycles_out_of_reset;
+    latency_beats <= 0;
+    latency_done <= -1;
+  end
+  if (rst_n && dat_out_valid[0] === 1'b1 && dat.addr == latency_line && dat.op == FDAT_DATA) begin
+    latency_beats <= latency_beats + 1;
+    if (latency_beats == BEATS_PER_LINE - 1) latency_done <= cycles_out_of_reset;
+  end
+end
+
+task automatic read_latency(input int a, input line_addr_t line, output longint cycles);
+  latency_line = line;
+  latency_done = -1;
+  script(0, a, 0, line);
+  run_script("latency read");
+  repeat (2) @(posedge clk);
+  if (latency_done < 0) $fatal(1, "latency read of line %h: no Data seen at the fabric port", line);
+  cycles = latency_done - latency_offered;
+endtask
+
+// The hit line is recorded with R as a sharer only, so the self-snoop is
+// answered from the filter without a link snoop. The allocation line has
+// never been read.
+task automatic test_lat_read();
+  line_addr_t hit_line;
+  longint hit;
+  longint allocation;
+  int snoops;
+  hit_line = home_line(1, 23000);
+  script(0, 0, 0, hit_line);
+  run_script("first reader");
+  script(0, 1, 0, hit_line);
+  run_script("second reader");
+  expect_state(0, 0, hit_line, ST_S);
+  repeat (200) @(posedge clk);
+  snoops = fabric[0].bridge_snoops_of(hit_line);
+  read_latency(2, hit_line, hit);
+  expect_state(0, 2, hit_line, ST_S);
+  if (fabric[0].bridge_snoops_of(hit_line) != snoops) tb_error("lat_read: the read of a shared line snooped socket 0");
+  repeat (200) @(posedge clk);
+  read_latency(3, home_line(1, 23001), allocation);
+  $display("lat_read: filter hit %0d cycles, filter allocation %0d cycles", hit, allocation);
+  if (hit > tb_cfg::request_bound || allocation > tb_cfg::request_bound)
+    tb_error($sformatf("lat_read: a read took longer than the completion bound of %0d cycles", tb_cfg::request_bound));
+endtask
+
+// WRITE-HEAVY TRAFFIC
+// Small caches and mostly stores, so most misses evict a dirty line and the
+// writebacks cross snoops of the same lines from both sockets.
+task automatic test_random_writeback(input int cycles);
+  line_addr_t pool[$];
+  mix_pool(pool, 32);
+  for (int k = 0; k < 32; k++) pool.push_back(set_line(1, 21, k));
+  for (int s = 0; s < SOCKETS; s++)
+    for (int a = 0; a < REQUESTERS; a++) agent(s, a).capacity = 2;
+  random_phase(pool, pool, 300, 800, cycles);
+  for (int s = 0; s < SOCKETS; s++)
+    if (fabric[s].home.wbs_done == 0) tb_error($sformatf("home %0d: no writeback data reached memory", s));
+endtask
+
+`include "tb_sys_model_tests.svh"
+
 // TEST SELECTION
 // Every test body runs in an initial process of its own, started once bring-up
 // is over. Verilator inlines every task into the process that calls it, and
@@ -425,6 +533,7 @@ bit test_body_done = 0;
 
 initial begin
   int seed;
+  int backpressure;
   ref_model = new();
   for (int s = 0; s < SOCKETS; s++) fabric[s] = new(s, ref_model);
   if (!$value$plusargs("test=%s", test_name)) test_name = "random_mix";
@@ -440,12 +549,14 @@ initial begin
   tb_rng::seed(longint'(seed));
   default_map();
   if ($value$plusargs("quantum=%d", quantum)) ;
+  if ($value$plusargs("backpressure=%d", backpressure))
+    for (int s = 0; s < SOCKETS; s++) fabric[s].stall_pm = backpressure;
 
   // Completion bound Treq of the interface specification, section Completion
   // bound. Tests whose requesters never share a line use N_R = 1 and N_H = 0.
   if (tb_phy_cfg::error_ppm != 0) tb_cfg::request_bound = 38764680;
   else if (tb_phy_cfg::latency > 12) tb_cfg::request_bound = 3728680;
-  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16"}) tb_cfg::request_bound = 24964;
+  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16", "lat_read"}) tb_cfg::request_bound = 24964;
   // The bound checkers are switched off only to measure a figure past an
   // RTL assertion, and such a run never passes.
   if ($test$plusargs("rtl_asserts_off")) begin
@@ -484,7 +595,16 @@ end
 `SYS_TEST("class_out_of_credit", test_class_out_of_credit(test_cycles))
 `SYS_TEST("random_bit_errors", test_random_mix(test_cycles))
 `SYS_TEST("platform_reset_traffic", test_platform_reset_traffic(test_cycles))
-`SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303"}, test_random_mix(test_cycles))
+`SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303", "random_mix_404", "random_mix_505",
+            "random_mix_606"}, test_random_mix(test_cycles))
+`SYS_TEST("random_writeback", test_random_writeback(test_cycles))
 `SYS_TESTS({"eff_fresh", "eff_max_latency"}, begin saturating_reads(0, -1); measure_efficiency(test_name, 0); end)
 `SYS_TEST("eff_evicting", begin saturating_reads(1, -1); measure_efficiency(test_name, 1); end)
 `SYS_TEST("skew_16", test_skew(100))
+`SYS_TEST("lat_read", test_lat_read())
+`SYS_TEST("model_compack_before_move", test_model_compack_before_move())
+`SYS_TEST("model_snoop_misses_queued_wb", test_model_snoop_misses_queued_wb())
+`SYS_TEST("model_xsnp_write_after_answer", test_model_xsnp_write_after_answer())
+`SYS_TEST("model_move_bypass", test_model_move_bypass())
+`SYS_TEST("model_victim_before_lookup", test_model_victim_before_lookup())
+`SYS_TEST("model_self_snoop_own_eviction", test_model_self_snoop_own_eviction())
