@@ -90,6 +90,7 @@ module sfx_export_evict
     logic dirty;
     logic taken;  // data lent to a waiting snoop, nothing is written back
     logic lend_open;  // the snoop still reads the buffer
+    logic req_offered;  // WbReq offered and not yet taken by the port
     node_t home_node;
   } evict_entry_t;
 
@@ -154,7 +155,7 @@ module sfx_export_evict
         snoop_index = k;
       end
       k = req_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_WB_REQ && !entry_q[k].taken) begin
+      if (entry_q[k].state == EV_WB_REQ && (!entry_q[k].taken || entry_q[k].req_offered)) begin
         req_found = 1'b1;
         req_index = k;
       end
@@ -298,11 +299,14 @@ module sfx_export_evict
           end
         end
 
+        // A WbReq that the port has seen stays offered after a take, because a
+        // stalled request must not change. Its WbGo is then answered by WbCancel.
         EV_WB_REQ: begin
-          if (entry_q[v].taken) begin
-            entry_d[v].state = EV_LEND;
-          end else if (wb_req_valid && wb_req_ready && req_index == EVICT_INDEX_W'(v)) begin
+          entry_d[v].req_offered = wb_req_valid && !wb_req_ready && req_index == EVICT_INDEX_W'(v);
+          if (wb_req_valid && wb_req_ready && req_index == EVICT_INDEX_W'(v)) begin
             entry_d[v].state = EV_GO_WAIT;
+          end else if (entry_q[v].taken && !entry_q[v].req_offered) begin
+            entry_d[v].state = EV_LEND;
           end
         end
 
