@@ -796,6 +796,13 @@ v}``) to every holder of V. If a holder returns dirty data, ``v`` writes it back
 with WbReq (``txn`` = ``{TAG_EVICT, v}``), WbGo and WbData, and otherwise it
 finishes when all responses are in. The eviction makes no filter access.
 
+A self-snoop looks the filter up (FOP_LOOKUP) only while the free eviction
+entries outnumber the lookups in flight, so that every victim finds an entry.
+Otherwise it checks the filter (FOP_CHECK). A hit, or an eviction of its own
+line, needs no new entry and is handled as after a lookup, and a miss is tried
+again later. An eviction can wait for WbGo of a line that a proxy read holds at
+the home agent, and that read's self-snoop must not wait for an eviction entry.
+
 Sharer filter
 ~~~~~~~~~~~~~
 
@@ -940,9 +947,16 @@ review.
    * - a home-agent snoop of A at H (self or foreign) while A is under eviction
      - It waits for the eviction's remote responses only, takes any dirty data
        from the eviction buffer and answers with it. The eviction's writeback
-       becomes stale and sends WbCancel on WbGo. A self-snoop then looks A up
-       again. Waiting for the whole eviction would deadlock, because the
-       eviction's WbReq waits for the home agent's lock on A.
+       becomes stale and sends WbCancel on WbGo. A self-snoop that holds no way
+       for A answers first and then looks A up again, because the eviction
+       entry that lends it the data frees only after the answer. An eviction
+       whose WbReq already went to the home agent frees once its data is sent
+       and keeps only the WbCancel it owes. A new eviction in that entry sends
+       no WbReq before the cancel, because both carry the same ``txn``. An
+       eviction that waits for the proxy read's CompAck therefore holds no
+       entry. Waiting for the whole eviction would deadlock, because the
+       eviction's WbReq waits for the home agent's lock on A. An eviction whose
+       data a snoop already took is not waited for again.
    * - a foreign snoop of A at H while an inbound writeback of A is checked but
        not yet pulled
      - The snoop goes to R and takes the data there, so the writeback is

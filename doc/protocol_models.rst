@@ -195,6 +195,22 @@ all that two links can hold, and a third entry would never be taken.
      - 2
      - Upgrade, home-socket requests, writebacks and silent evictions in the
        requesting sockets
+   * - duo-evsnoop
+     - 1
+     - 2
+     - 1 / 1
+     - 1
+     - 1
+     - Upgrade, writebacks of both sockets, silent evictions in the requesting
+       socket
+   * - duo-dr7
+     - 1
+     - 3
+     - 1 / 1
+     - 1
+     - 1
+     - RdShared, Upgrade, writebacks of both sockets, silent evictions in the
+       requesting socket
 
 The quad-2addr cut leaves out every remote writeback and silent eviction, so a
 line leaves a requesting socket only through a snoop or a back-invalidation, and
@@ -299,16 +315,27 @@ What the models leave out
 - Wake lists at the home bridge are kept as an arrival rank per line, and the
   head entry wakes only when its line has no blocker left. A writeback whose
   owner check then finds a new blocker parks again at the tail.
-- The reduced stimulus of the cut-down configurations (table above). In
-  particular, foreign snoops run only in duo-1addr, which has one line and so no
-  eviction. A foreign snoop that meets an eviction of its line is therefore not
-  reached by any configuration. The DR-7 cycle needs a third line, because the
-  self-snoop that waits for the eviction entry is for neither the victim in the
-  way nor the line being evicted, so it is not reached either. The model has
-  covers for both cases (``COVER_EVICT_SNOOP``, ``COVER_DR7``), and a
-  configuration that sets one fails unless rumur reaches the case. No
-  configuration in ``run.sh`` sets them yet, because a home-socket agent with
-  two or three lines did not fit in the time we had.
+- The reduced stimulus of the cut-down configurations (table above). A foreign
+  snoop that meets an eviction of its line is reached only by duo-evsnoop and
+  duo-dr7, which have a home-socket agent and two or three lines. The DR-7 cycle
+  needs the third line, because the self-snoop that waits for the eviction entry
+  is for neither the victim in the way nor the line being evicted. The model has
+  a cover for each case (``COVER_EVICT_SNOOP``, ``COVER_DR7``), and a
+  configuration that sets one fails unless rumur reaches the case. duo-dr7 sets
+  both and duo-evsnoop the first. With remote writebacks and silent evictions
+  kept, duo-evsnoop explored 4.9 million states in 300 s with about 400
+  thousand still queued, so it leaves them out (``WRITEBACKS``,
+  ``SILENT_EVICTS``). duo-dr7 leaves out RdShared as well (``SHARED_READS``),
+  because with it the run explored 2.4 million states in 300 s. Neither
+  unfinished run hit a violation in the part it explored. A foreign snoop that
+  meets an eviction is therefore not checked together with remote writebacks or
+  silent evictions, and the DR-7 case not together with shared reads.
+- An eviction entry that owes a WbCancel. The eviction's WbGo and WbData (or
+  WbCancel) are one step in the model (below), so a WbReq that waits at the home
+  agent is not modelled. The RTL frees an entry whose data a snoop took while its
+  WbReq waits at the home, and keeps only the cancel it owes (section
+  Transactions of the specification, the crossing rule for a snoop of a line
+  under eviction). That rule was reached by reasoning and is not checked here.
 - Two caching agents in one requesting socket together with two lines. By our
   reading, a duo configuration needs both to reach
   ``model_self_snoop_own_eviction`` (below), and none is run.
@@ -339,6 +366,13 @@ Where the memo leaves a choice open we took the following reading.
   holds its data. A foreign snoop that finds an eviction of its line waits for
   the back-invalidation responses, takes the data and leaves the eviction to
   cancel its writeback.
+- A self-snoop that finds its own line under eviction takes the data and
+  answers the home agent in the same step, and the entry frees. It looks the
+  line up for a way afterwards, and its grant waits for that way. Looking up
+  first would make the answer wait for a free eviction entry, while an eviction
+  waiting for this request's CompAck can hold the last one.
+- A self-snoop that finds no free eviction entry still proceeds on a hit,
+  because the RTL then checks the filter (FOP_CHECK) instead of looking it up.
 - The owner invariant is "at most one cache", not "exactly one", because a socket
   that owns a line in E evicts it silently and an owner's writeback leaves no
   copy while the filter still records the owner.

@@ -25,6 +25,7 @@ module sfx_export_evict
     output line_addr_t addr[EVICT_ENTRIES],
     output logic [EVICT_ENTRIES-1:0] answered,  // all holders answered
     output logic [EVICT_ENTRIES-1:0] lendable,  // dirty data not yet written back
+    output logic [EVICT_ENTRIES-1:0] lent,  // data already taken by a snoop
 
     // A WAITING HOME-AGENT SNOOP
     input logic                     take_valid,
@@ -97,6 +98,19 @@ module sfx_export_evict
   evict_entry_t entry_q[EVICT_ENTRIES];
   evict_entry_t entry_d[EVICT_ENTRIES];
 
+  // An entry whose data was lent while its WbReq waits at the home frees
+  // before WbGo and keeps only the WbCancel it owes. That WbGo can wait for a
+  // proxy read of the line, whose self-snoop can need an eviction entry for its
+  // lookup. A new eviction in the entry sends no WbReq until the cancel is out,
+  // because both would carry the same tag.
+  logic       [EVICT_ENTRIES-1:0] owed_q;
+  logic       [EVICT_ENTRIES-1:0] owed_go_q;  // its WbGo arrived
+  logic       [EVICT_ENTRIES-1:0] owed_busy_q;  // cancel handed to the data port
+  line_addr_t                     owed_addr_q   [EVICT_ENTRIES];
+  node_t                          owed_home_q   [EVICT_ENTRIES];
+  logic       [EVICT_ENTRIES-1:0] owed_free;
+  logic       [EVICT_ENTRIES-1:0] owed_job;
+
   function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
     return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
   endfunction
@@ -136,6 +150,7 @@ module sfx_export_evict
       active[v] = entry_q[v].state != EV_FREE;
       addr[v] = entry_q[v].addr;
       answered[v] = entry_q[v].state != EV_FREE && entry_q[v].state != EV_SNOOP;
+      lent[v] = entry_q[v].taken;
       lendable[v] = entry_q[v].dirty && !entry_q[v].taken &&
                     (entry_q[v].state == EV_WB_REQ || entry_q[v].state == EV_GO_WAIT);
       if (entry_q[v].state == EV_FREE) begin
@@ -155,12 +170,13 @@ module sfx_export_evict
         snoop_index = k;
       end
       k = req_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_WB_REQ && (!entry_q[k].taken || entry_q[k].req_offered)) begin
+      if (entry_q[k].state == EV_WB_REQ && (!entry_q[k].taken || entry_q[k].req_offered) &&
+          !owed_q[k]) begin
         req_found = 1'b1;
         req_index = k;
       end
       k = job_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_WB_DATA || entry_q[k].state == EV_CANCEL) begin
+      if (entry_q[k].state == EV_WB_DATA || entry_q[k].state == EV_CANCEL || owed_job[k]) begin
         job_found = 1'b1;
         job_index = k;
       end
@@ -224,7 +240,9 @@ module sfx_export_evict
   assign data_ok  = data_valid && entry_q[data_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
                     entry_q[data_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
   assign go_ok    = go_valid && go.op == FRSP_WB_GO &&
-                    entry_q[go_tag.index[EVICT_INDEX_W-1:0]].state == EV_GO_WAIT;
+                    (entry_q[go_tag.index[EVICT_INDEX_W-1:0]].state == EV_GO_WAIT ||
+                     (owed_q[go_tag.index[EVICT_INDEX_W-1:0]] &&
+                      !owed_go_q[go_tag.index[EVICT_INDEX_W-1:0]]));
 
   always_comb begin
     wb_req_valid      = req_found;
@@ -244,6 +262,49 @@ module sfx_export_evict
     job_header.tag      = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
     job_header.home_tag = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
     job_header.addr     = entry_q[job_index].addr;
+    if (owed_job[job_index]) begin
+      job_header.op   = FDAT_WB_CANCEL;
+      job_header.dst  = owed_home_q[job_index];
+      job_header.addr = owed_addr_q[job_index];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OWED CANCELS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+      owed_job[v]  = owed_go_q[v] && !owed_busy_q[v];
+      owed_free[v] = entry_q[v].state == EV_GO_WAIT && entry_q[v].taken &&
+                     !entry_q[v].lend_open &&
+                     !(go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+      if (!rst_n) begin
+        owed_q[v]      <= 1'b0;
+        owed_go_q[v]   <= 1'b0;
+        owed_busy_q[v] <= 1'b0;
+      end else if (owed_free[v]) begin
+        owed_q[v]      <= 1'b1;
+        owed_addr_q[v] <= entry_q[v].addr;
+      end else if (owed_q[v]) begin
+        if (go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
+          owed_go_q[v]   <= 1'b1;
+          owed_home_q[v] <= go.src;
+        end
+        if (job_valid && job_ready && job_index == EVICT_INDEX_W'(v) && owed_job[v]) begin
+          owed_busy_q[v] <= 1'b1;
+        end
+        if (job_done_valid && job_done_index == EVICT_INDEX_W'(v) && owed_busy_q[v]) begin
+          owed_q[v]      <= 1'b0;
+          owed_go_q[v]   <= 1'b0;
+          owed_busy_q[v] <= 1'b0;
+        end
+      end
+    end
   end
 
   assign release_valid = done_found;
@@ -314,17 +375,19 @@ module sfx_export_evict
           if (go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
             entry_d[v].home_node = go.src;
             entry_d[v].state = entry_q[v].taken ? EV_CANCEL : EV_WB_DATA;
+          end else if (owed_free[v]) begin
+            entry_d[v].state = EV_DONE;
           end
         end
 
         EV_WB_DATA, EV_CANCEL: begin
-          if (job_ready && job_index == EVICT_INDEX_W'(v)) begin
+          if (job_ready && job_index == EVICT_INDEX_W'(v) && !owed_job[v]) begin
             entry_d[v].state = (entry_q[v].state == EV_CANCEL) ? EV_CANCEL_BUSY : EV_WB_BUSY;
           end
         end
 
         EV_WB_BUSY, EV_CANCEL_BUSY: begin
-          if (job_done_valid && job_done_index == EVICT_INDEX_W'(v)) begin
+          if (job_done_valid && job_done_index == EVICT_INDEX_W'(v) && !owed_busy_q[v]) begin
             entry_d[v].state = (entry_q[v].state == EV_CANCEL_BUSY) ? EV_LEND : EV_DONE;
           end
         end

@@ -70,6 +70,8 @@ module sfx_export_snoop
     logic beat0;
     logic evict_done;  // the eviction of the line was waited for
     logic evict_data;  // answer from the eviction buffer
+    logic checked;  // self-snoop checked the filter without a kept eviction entry
+    logic lookup_after;  // self-snoop answers first and then looks the line up
     logic [EVICT_INDEX_W-1:0] evict_index;
     logic [BACKOFF_W-1:0] backoff;
   } ctx_t;
@@ -126,6 +128,7 @@ module sfx_export_snoop
   line_addr_t                     evict_addr                      [EVICT_ENTRIES];
   logic       [EVICT_ENTRIES-1:0] evict_answered;
   logic       [EVICT_ENTRIES-1:0] evict_lendable;
+  logic       [EVICT_ENTRIES-1:0] evict_lent;
   logic                           take_valid;
   logic       [EVICT_INDEX_W-1:0] take_index;
   logic                           lend_done_valid;
@@ -182,6 +185,7 @@ module sfx_export_snoop
       .addr           (evict_addr),
       .answered       (evict_answered),
       .lendable       (evict_lendable),
+      .lent           (evict_lent),
       .take_valid     (take_valid),
       .take_index     (take_index),
       .lend_done_valid(lend_done_valid),
@@ -275,15 +279,16 @@ module sfx_export_snoop
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      logic self;
-      self = c < IN_ENTRIES;
       is_free[c] = ctx_q[c].state == CX_FREE;
       ctx_busy[c] = ctx_q[c].state != CX_FREE;
-      ctx_pinned[c] = ctx_q[c].pinned;
+      // a foreign snoop's pin ends with its filter write, before its answer
+      ctx_pinned[c] = ctx_q[c].pinned &&
+                      (c < IN_ENTRIES || !(ctx_q[c].state inside {CX_ANSWER, CX_ANSWER_DATA,
+                                                                   CX_ANSWER_BUSY}));
       ctx_evict_wait[c] = ctx_q[c].state == CX_EVICT_WAIT;
       ctx_addr[c] = ctx_q[c].addr;
       ctx_evict_index[c] = ctx_q[c].evict_index;
-      want_lookup[c] = ctx_q[c].state == CX_FILTER && (!self || lookup_room);
+      want_lookup[c] = ctx_q[c].state == CX_FILTER;
       want_write[c] = ctx_q[c].state == CX_WRITE;
       want_snoop[c] = ctx_q[c].state == CX_SNOOP && |ctx_q[c].send_mask;
       want_answer[c] = ctx_q[c].state == CX_ANSWER && !(ctx_q[c].evict_data) &&
@@ -367,7 +372,9 @@ module sfx_export_snoop
   // A request that the filter did not take is offered again unchanged.
   logic           filter_stall_q;
   logic           filter_stall_write_q;
+  logic           filter_stall_lookup_q;
   logic [CTX_W:0] filter_stall_sel_q;
+  logic           filter_lookup;
 
   assign filter_write = filter_stall_q ? filter_stall_write_q : write_sel[CTX_W];
   assign filter_sel   = filter_stall_q ? filter_stall_sel_q : filter_write ? write_sel : lookup_sel;
@@ -381,12 +388,20 @@ module sfx_export_snoop
   end
 
   always_ff @(posedge clk) begin
-    filter_stall_write_q <= filter_write;
-    filter_stall_sel_q   <= filter_sel;
+    filter_stall_write_q  <= filter_write;
+    filter_stall_lookup_q <= filter_lookup;
+    filter_stall_sel_q    <= filter_sel;
   end
 
   assign filter_ctx  = ctx_q[filter_sel[CTX_W-1:0]];
   assign filter_self = filter_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES);
+
+  // A self-snoop without a kept eviction entry checks the filter instead of
+  // looking it up. A hit or an eviction of its own line needs no new entry, and
+  // evictions that wait for WbGo of lines held by proxy reads are then freed by
+  // those reads' self-snoops.
+  assign filter_lookup = !filter_write && filter_self &&
+                         (filter_stall_q ? filter_stall_lookup_q : lookup_room);
 
   function automatic logic [PIN_W-1:0] pin_of(logic [CTX_W-1:0] c);
     return (c < CTX_W'(IN_ENTRIES)) ? PIN_W'(PIN_IN_BASE) + PIN_W'(c) :
@@ -395,7 +410,7 @@ module sfx_export_snoop
 
   always_comb begin
     filter.req_valid = filter_sel[CTX_W];
-    filter.req_op    = filter_write ? FOP_WRITE : (filter_self ? FOP_LOOKUP : FOP_CHECK);
+    filter.req_op    = filter_write ? FOP_WRITE : (filter_lookup ? FOP_LOOKUP : FOP_CHECK);
     filter.req_addr  = filter_ctx.addr;
     filter.req_way   = filter_ctx.way;
     filter.req_pin   = pin_of(filter_sel[CTX_W-1:0]);
@@ -416,6 +431,7 @@ module sfx_export_snoop
   logic                          rsp_mine;
   logic      [        CTX_W-1:0] rsp_ctx;
   logic                          rsp_self;
+  logic                          rsp_lookup;
   logic                          rsp_evict_match;
   logic      [EVICT_INDEX_W-1:0] rsp_evict_index;
   presence_t                     rsp_holders;
@@ -427,14 +443,19 @@ module sfx_export_snoop
                CTX_W'(IN_ENTRIES) + CTX_W'(filter.rsp_pin - PIN_W'(PIN_XSNP_BASE));
     rsp_evict_match = 1'b0;
     rsp_evict_index = '0;
+    // An eviction whose data a snoop already took has nothing left to wait for.
+    // It can still be active beside a newer eviction of the same line.
     for (int v = EVICT_ENTRIES - 1; v >= 0; v--) begin
-      if (evict_active[v] && evict_addr[v] == ctx_q[rsp_ctx].addr) begin
+      if (evict_active[v] && !evict_lent[v] && evict_addr[v] == ctx_q[rsp_ctx].addr) begin
         rsp_evict_match = 1'b1;
         rsp_evict_index = EVICT_INDEX_W'(v);
       end
     end
   end
 
+  // writeback checks of the inbound tracker answer on the same pin slots
+  assign rsp_lookup   = rsp_mine && rsp_self && ctx_q[rsp_ctx].state == CX_FILTER_WAIT &&
+                        !ctx_q[rsp_ctx].checked;
   assign evict_create = rsp_mine && rsp_self && filter.rsp_victim_valid;
   assign rsp_holders  = (filter.rsp_hit && filter.rsp_entry.valid) ? filter.rsp_entry.presence : '0;
 
@@ -442,8 +463,8 @@ module sfx_export_snoop
     if (!rst_n) begin
       lookups_q <= '0;
     end else begin
-      lookups_q <= lookups_q + LOOKUP_COUNT_W'(filter_accept && !filter_write && filter_self) -
-                   LOOKUP_COUNT_W'(rsp_mine && rsp_self);
+      lookups_q <= lookups_q + LOOKUP_COUNT_W'(filter_accept && filter_lookup) -
+                   LOOKUP_COUNT_W'(rsp_lookup);
     end
   end
 
@@ -687,7 +708,8 @@ module sfx_export_snoop
 
         CX_FILTER: begin
           if (filter_accept && !filter_write && filter_sel[CTX_W-1:0] == index) begin
-            ctx_d[c].state = CX_FILTER_WAIT;
+            ctx_d[c].state   = CX_FILTER_WAIT;
+            ctx_d[c].checked = self && !filter_lookup;
           end
         end
 
@@ -703,10 +725,15 @@ module sfx_export_snoop
             ctx_d[c].pinned = filter.rsp_hit || filter.rsp_reserved;
             ctx_d[c].way    = filter.rsp_way;
             ctx_d[c].entry  = filter.rsp_hit ? filter.rsp_entry : '0;
-            // An eviction of the line can still hold its dirty data after the
-            // reserving line's write replaced the tag, so a miss looks for it too.
-            if ((filter.rsp_evicting || !filter.rsp_hit) && rsp_evict_match &&
-                !ctx_q[c].evict_done) begin
+            // The eviction already invalidated every holder, so the lookup after
+            // the answer only keeps a way for the line. An eviction of the line
+            // can still hold its dirty data after the reserving line's write
+            // replaced the tag, so a miss looks for it too.
+            if (ctx_q[c].lookup_after) begin
+              ctx_d[c].state   = (filter.rsp_hit || filter.rsp_reserved) ? CX_REPORT : CX_RETRY;
+              ctx_d[c].backoff = '1;
+            end else if ((filter.rsp_evicting || !filter.rsp_hit) && rsp_evict_match &&
+                         !ctx_q[c].evict_done) begin
               ctx_d[c].state       = CX_EVICT_WAIT;
               ctx_d[c].evict_index = rsp_evict_index;
             end else if (self && !filter.rsp_hit && !filter.rsp_reserved) begin
@@ -735,12 +762,10 @@ module sfx_export_snoop
             ctx_d[c].evict_done = 1'b1;
             ctx_d[c].evict_data = evict_take;
             ctx_d[c].left       = '0;
-            if (self && !ctx_q[c].pinned) begin
-              ctx_d[c].state   = CX_RETRY;
-              ctx_d[c].backoff = '1;
-            end else begin
-              ctx_d[c].state = CX_ANSWER;
-            end
+            // The lent eviction entry frees only after the answer, so an
+            // unpinned self-snoop answers before it looks its line up again.
+            ctx_d[c].lookup_after = self && !ctx_q[c].pinned;
+            ctx_d[c].state = CX_ANSWER;
           end
         end
 
@@ -814,7 +839,7 @@ module sfx_export_snoop
             ctx_d[c].state = CX_REPORT;
           end else if (answer_sel[CTX_W] && answer_sel[CTX_W-1:0] == index &&
                        fab_rsp_out.ready) begin
-            ctx_d[c].state = self ? CX_REPORT : CX_FREE;
+            ctx_d[c].state = !self ? CX_FREE : ctx_q[c].lookup_after ? CX_FILTER : CX_REPORT;
             finish = !self;
           end
         end
@@ -827,7 +852,7 @@ module sfx_export_snoop
 
         CX_ANSWER_BUSY: begin
           if (done_valid && !done_owner[CTX_W] && done_owner[CTX_W-1:0] == index) begin
-            ctx_d[c].state = self ? CX_REPORT : CX_FREE;
+            ctx_d[c].state = !self ? CX_FREE : ctx_q[c].lookup_after ? CX_FILTER : CX_REPORT;
             finish = !self;
           end
         end

@@ -13,6 +13,7 @@ const
   XSNP_ENTRIES: 1;
   EVICT_ENTRIES: 1;
   RSNP_ENTRIES: 1;   -- remote snoop entries per requesting bridge
+  SHARED_READS: true;      -- agents may issue RdShared
   UPGRADES: true;          -- agents in S may issue Upgrade
   WRITEBACKS: true;        -- requesting sockets' agents may write back
   SILENT_EVICTS: true;     -- requesting sockets' agents may drop clean lines
@@ -675,7 +676,7 @@ ruleset s: Remote; c: Cid; a: Line do
   end;
 
   rule "RdShared"
-    !draining & x.pend = P_NONE & x.st = C_I
+    SHARED_READS & !draining & x.pend = P_NONE & x.st = C_I
   ==>
   begin
     x.pend := P_RDS;
@@ -744,7 +745,7 @@ ruleset a: Line do
   end;
 
   rule "home RdShared"
-    HOME_CACHE & !draining & x.pend = P_NONE & x.st = C_I
+    HOME_CACHE & SHARED_READS & !draining & x.pend = P_NONE & x.st = C_I
   ==>
   begin
     x.pend := P_RDS;
@@ -1341,6 +1342,30 @@ ruleset s: Remote do
   end;
 end;
 
+-- A miss takes the filter's one way, and a valid victim goes to a free eviction entry.
+procedure reserve_way(a: Line);
+var v: EvIdx;
+begin
+  if fvalid then
+    v := 0;
+    while evict[v].st != E_FREE do v := v + 1; end;
+    -- An inbound entry whose lookup or owner check has not yet run can match the
+    -- victim, and waits or parks on the reservation. Only pinned contexts are checked.
+    assert !(exists j: InIdx do inb[j].st != I_FREE & inb[j].pin & inb[j].line = ftag end)
+         & !(exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line = ftag end)
+         & !(exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].pin & xsnp[f].line = ftag end)
+         "eviction victim matches a pinned line";
+    evict[v].st := E_FANOUT;
+    evict[v].line := ftag;
+    evict[v].taken := false;
+    clear_fanout(evict[v].fan);
+    evict[v].fan.op := SNP_INV;
+    for s: Remote do
+      if fpres[s] then evict[v].fan.tosend[s] := true; end;
+    end;
+  end;
+end;
+
 -- INBOUND TRACKER
 function bridge_answer(f: Fanout): BridgeRsp;
 begin
@@ -1366,8 +1391,10 @@ ruleset i: InIdx do
   end;
 
   -- A self-snoop whose own line is being evicted takes the eviction's data once the
-  -- back-invalidation is done, and the eviction entry frees without a writeback. The
-  -- eviction would otherwise wait for the home agent's lock that this request holds.
+  -- back-invalidation is done and answers the home agent with it, and the eviction
+  -- entry frees without a writeback. The eviction would otherwise wait for the home
+  -- agent's lock that this request holds. The lookup for a way follows the answer,
+  -- because it can need an eviction entry.
   rule "self-snoop takes eviction data"
     n.st = I_SNOOP & n.ss = SS_LOOKUP
     & exists v: EvIdx do evict[v].st = E_WB & evict[v].line = n.line end
@@ -1382,48 +1409,44 @@ ruleset i: InIdx do
         clear_ev(v);
       end;
     end;
+    assert ha[n.line].busy & ha[n.line].ph = H_SNP_WAIT & ha[n.line].who = W_IN "self-snoop answer without a home transaction";
+    ha[n.line].brsp := bridge_answer(n.fan);
+    if n.fan.dirty then ha[n.line].bval := n.fan.val; end;
+    n.fan.dirty := false;
+    undefine n.fan.val;
+    undefine n.fan.op;
+    undefine n.ss;
+    ha_grant(n.line);
+  end;
+
+  rule "self-snoop looks up after its answer"
+    n.st = I_GRANTED & !n.pin
+    & !(exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = n.line end)
+    & !way_pinned() & (!fvalid | exists v: EvIdx do evict[v].st = E_FREE end)
+  ==>
+  begin
+    assert !filter_hit(n.line) "line found in the filter after its eviction";
+    reserve_way(n.line);
+    n.pin := true;
   end;
 
   -- A miss needs an unpinned way, and a valid victim also needs an eviction entry.
+  -- Without a free entry the RTL checks the filter instead, which finds a hit or an
+  -- eviction of the line and otherwise retries, as this guard does.
   rule "self-snoop lookup"
     n.st = I_SNOOP & n.ss = SS_LOOKUP
     & !(exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = n.line end)
     & (filter_hit(n.line)
        | (!way_pinned() & (!fvalid | exists v: EvIdx do evict[v].st = E_FREE end)))
   ==>
-  var v: EvIdx; dirty: boolean; data: Val;
   begin
-    dirty := n.fan.dirty;
-    if dirty then data := n.fan.val; end;
     if filter_hit(n.line) then
-      n.pin := true;
       plan_fanout(n.fan, (n.op = P_RDS ? SNP_SHARED : SNP_INV), n.op = P_RDS);
     else
-      if fvalid then
-        v := 0;
-        while evict[v].st != E_FREE do v := v + 1; end;
-        -- An inbound entry whose lookup or owner check has not yet run can match the
-        -- victim, and waits or parks on the reservation. Only pinned contexts are checked.
-        assert !(exists j: InIdx do inb[j].st != I_FREE & inb[j].pin & inb[j].line = ftag end)
-             & !(exists k: AckIdx do ackt[k].st != A_FREE & ackt[k].line = ftag end)
-             & !(exists f: XsIdx do xsnp[f].st != X_FREE & xsnp[f].pin & xsnp[f].line = ftag end)
-             "eviction victim matches a pinned line";
-        evict[v].st := E_FANOUT;
-        evict[v].line := ftag;
-        evict[v].taken := false;
-        clear_fanout(evict[v].fan);
-        evict[v].fan.op := SNP_INV;
-        for s: Remote do
-          if fpres[s] then evict[v].fan.tosend[s] := true; end;
-        end;
-      end;
-      n.pin := true;
+      reserve_way(n.line);
       clear_fanout(n.fan);
     end;
-    if dirty then
-      n.fan.dirty := true;
-      n.fan.val := data;
-    end;
+    n.pin := true;
     n.ss := SS_FANOUT;
   end;
 
@@ -1444,7 +1467,7 @@ ruleset i: InIdx do
   -- The CompAck table entry is taken in the cycle that the grant leaves, because the
   -- requester's CompAck can return before a later move.
   rule "inbound sends grant"
-    n.st = I_GRANTED & exists k: AckIdx do ackt[k].st = A_FREE end
+    n.st = I_GRANTED & n.pin & exists k: AckIdx do ackt[k].st = A_FREE end
   ==>
   var m: Msg; k: AckIdx;
   begin
