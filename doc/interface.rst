@@ -559,7 +559,10 @@ Read data toward ``{TAG_OUT, e}`` carries the grant, with GRANT_ERR for poisoned
 data. The two flits of a line are first sent back to back, beat 0 first. A
 replay keeps their order but may separate them in time, so a receiver relies on
 order only. The receiver writes each data flit straight into the buffer that
-the tag names, which was reserved when the request was issued.
+the tag names, which was reserved when the request was issued. A data flit to
+a foreign snoop or eviction entry that breaks this order (beat 1 before beat 0,
+or a beat twice) finds the entry in a wrong state and is dropped as
+ERR_NO_ENTRY.
 
 Link flits and idle flits
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -98,41 +98,41 @@ module sfx_export_evict
   evict_entry_t entry_q[EVICT_ENTRIES];
   evict_entry_t entry_d[EVICT_ENTRIES];
 
+  function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
+    return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
+  endfunction
+
   // An entry whose data was lent while its WbReq waits at the home frees
   // before WbGo and keeps only the WbCancel it owes. That WbGo can wait for a
   // proxy read of the line, whose self-snoop can need an eviction entry for its
   // lookup. A new eviction in the entry sends no WbReq until the cancel is out,
   // because both would carry the same tag.
   logic       [EVICT_ENTRIES-1:0] owed_q;
-  logic       [EVICT_ENTRIES-1:0] owed_go_q;  // its WbGo arrived
-  logic       [EVICT_ENTRIES-1:0] owed_busy_q;  // cancel handed to the data port
-  line_addr_t                     owed_addr_q   [EVICT_ENTRIES];
-  node_t                          owed_home_q   [EVICT_ENTRIES];
+  logic       [EVICT_ENTRIES-1:0] owed_go_q;
+  logic       [EVICT_ENTRIES-1:0] owed_busy_q;
+  line_addr_t                     owed_addr_q     [EVICT_ENTRIES];
+  node_t                          owed_home_q     [EVICT_ENTRIES];
   logic       [EVICT_ENTRIES-1:0] owed_free;
   logic       [EVICT_ENTRIES-1:0] owed_job;
-
-  function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
-    return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
-  endfunction
 
   // ---------------------------------------------------------------------------
   // SELECTION
   // ---------------------------------------------------------------------------
-  logic                     snoop_found;
-  logic [EVICT_INDEX_W-1:0] snoop_index;
-  logic [     SOCKET_W-1:0] snoop_remote;
-  logic                     req_found;
-  logic [EVICT_INDEX_W-1:0] req_index;
-  logic                     job_found;
-  logic                     done_found;
-  logic [EVICT_INDEX_W-1:0] done_index;
+  logic                           snoop_found;
+  logic       [EVICT_INDEX_W-1:0] snoop_index;
+  logic       [     SOCKET_W-1:0] snoop_remote;
+  logic                           req_found;
+  logic       [EVICT_INDEX_W-1:0] req_index;
+  logic                           job_found;
+  logic                           done_found;
+  logic       [EVICT_INDEX_W-1:0] done_index;
 
   // The ports rotate, so that no entry waits forever under backpressure. A
   // port that offered and was not taken starts at the same entry next cycle,
   // so its output holds until accepted.
-  logic [EVICT_INDEX_W-1:0] snoop_pointer_q;
-  logic [EVICT_INDEX_W-1:0] req_pointer_q;
-  logic [EVICT_INDEX_W-1:0] job_pointer_q;
+  logic       [EVICT_INDEX_W-1:0] snoop_pointer_q;
+  logic       [EVICT_INDEX_W-1:0] req_pointer_q;
+  logic       [EVICT_INDEX_W-1:0] job_pointer_q;
 
   always_comb begin
     free_found  = 1'b0;
@@ -238,7 +238,8 @@ module sfx_export_evict
   assign rsp_ok   = rsp_valid && entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
                     entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
   assign data_ok  = data_valid && entry_q[data_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
-                    entry_q[data_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
+                    entry_q[data_tag.index[EVICT_INDEX_W-1:0]].pending != '0 &&
+                    data.beat == entry_q[data_tag.index[EVICT_INDEX_W-1:0]].beat0;
   assign go_ok    = go_valid && go.op == FRSP_WB_GO &&
                     (entry_q[go_tag.index[EVICT_INDEX_W-1:0]].state == EV_GO_WAIT ||
                      (owed_q[go_tag.index[EVICT_INDEX_W-1:0]] &&
@@ -274,7 +275,7 @@ module sfx_export_evict
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int v = 0; v < EVICT_ENTRIES; v++) begin
-      owed_job[v]  = owed_go_q[v] && !owed_busy_q[v];
+      owed_job[v] = owed_go_q[v] && !owed_busy_q[v];
       owed_free[v] = entry_q[v].state == EV_GO_WAIT && entry_q[v].taken &&
                      !entry_q[v].lend_open &&
                      !(go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v));

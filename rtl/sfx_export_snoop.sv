@@ -393,7 +393,7 @@ module sfx_export_snoop
     filter_stall_sel_q    <= filter_sel;
   end
 
-  assign filter_ctx  = ctx_q[filter_sel[CTX_W-1:0]];
+  assign filter_ctx = ctx_q[filter_sel[CTX_W-1:0]];
   assign filter_self = filter_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES);
 
   // A self-snoop without a kept eviction entry checks the filter instead of
@@ -457,7 +457,7 @@ module sfx_export_snoop
   assign rsp_lookup   = rsp_mine && rsp_self && ctx_q[rsp_ctx].state == CX_FILTER_WAIT &&
                         !ctx_q[rsp_ctx].checked;
   assign evict_create = rsp_mine && rsp_self && filter.rsp_victim_valid;
-  assign rsp_holders  = (filter.rsp_hit && filter.rsp_entry.valid) ? filter.rsp_entry.presence : '0;
+  assign rsp_holders = (filter.rsp_hit && filter.rsp_entry.valid) ? filter.rsp_entry.presence : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -551,8 +551,10 @@ module sfx_export_snoop
     dat_ctx_valid = link_dat_in.valid && link_dat_tag.space == TAG_SNP &&
                     link_dat_tag.index < ENTRY_W'(XSNP_ENTRIES);
     dat_ctx_index = CTX_W'(IN_ENTRIES) + CTX_W'(link_dat_tag.index);
+    // beat 1 only after beat 0, and each beat once
     dat_ctx_valid = dat_ctx_valid && ctx_q[dat_ctx_index].state == CX_SNOOP &&
-                    ctx_q[dat_ctx_index].pending != '0;
+                    ctx_q[dat_ctx_index].pending != '0 &&
+                    link_dat_in.data.beat == ctx_q[dat_ctx_index].beat0;
 
     self_data_index = CTX_W'(self_snoop_data.data.index);
     self_data_valid = self_snoop_data.valid && ctx_q[self_data_index].state == CX_SNOOP &&
@@ -759,13 +761,13 @@ module sfx_export_snoop
 
         CX_EVICT_WAIT: begin
           if (evict_sel[CTX_W] && evict_sel[CTX_W-1:0] == index) begin
-            ctx_d[c].evict_done = 1'b1;
-            ctx_d[c].evict_data = evict_take;
-            ctx_d[c].left       = '0;
+            ctx_d[c].evict_done   = 1'b1;
+            ctx_d[c].evict_data   = evict_take;
+            ctx_d[c].left         = '0;
             // The lent eviction entry frees only after the answer, so an
             // unpinned self-snoop answers before it looks its line up again.
             ctx_d[c].lookup_after = self && !ctx_q[c].pinned;
-            ctx_d[c].state = CX_ANSWER;
+            ctx_d[c].state        = CX_ANSWER;
           end
         end
 

@@ -2124,6 +2124,93 @@ module tb_inbound;
     if (rsnp_worst_wait > 600) fail("a remote snoop entry waited too long for its turn");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // FOREIGN SNOOP DATA FROM THE OWNER
+  // ---------------------------------------------------------------------------
+  int xs_snoop_beats = 0;
+  int xs_snoop_beats_poisoned = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && xs_fp_dat.valid && xs_fp_dat.ready && xs_fp_dat.data.op == FDAT_SNP_DATA) begin
+      xs_snoop_beats++;
+      if (xs_fp_dat.data.poison) xs_snoop_beats_poisoned++;
+    end
+  end
+
+  // The owner's answer to the held snoop of line a, sent by the test itself.
+  task automatic take_held_snoop(line_addr_t a, output link_msg_t s);
+    for (int c = 0; c < 2000 && r_snoop_q.size() == 0; c++) @(posedge clk);
+    if (r_snoop_q.size() == 0) $fatal(1, "watchdog: no snoop of line %h reached the remote", a);
+    s = r_snoop_q[0].msg;
+    void'(r_snoop_q.pop_front());
+    if (s.addr != a || s.op != OP_W'(LSNP_INV) || s.src_tag.space != TAG_SNP)
+      fail("foreign SnpInv of the owned line expected at the remote");
+  endtask
+
+  task automatic t_foreign_owner_beats();
+    // The owner's two data flits arrive apart. The home must get both beats of
+    // the owner's line, state I, and the filter ends invalid.
+    link_msg_t s;
+    line_addr_t a = line_at(40, 1);
+    longint unsigned v;
+    preload_remote(a, ST_M, 0);
+    v = rvalue[a];
+    r_hold_snoops = 1;
+    home_local_request(a, 1);
+    take_held_snoop(a, s);
+    begin
+      link_dat_t d;
+      d.socket = REMOTE;
+      d.tag = s.src_tag;
+      d.meta = DMETA_SNP_I;
+      d.beat = 1'b0;
+      d.data = make_beat(v, a, 1'b0);
+      q_xs_dat.push_back(d);
+      cycles(30);
+      d.beat = 1'b1;
+      d.data = make_beat(v, a, 1'b1);
+      q_xs_dat.push_back(d);
+    end
+    rstate[a] = ST_I;
+    r_hold_snoops = 0;
+    wait_idle();
+    if (local_results.size() != 1 || !local_results[0].snoop_data)
+      fail("SnpInv of a remote M owner not answered with its data");
+    else begin
+      if (local_results[0].snoop_value != v) fail("snoop data is not the owner's line");
+      if (local_results[0].snoop_shared) fail("SnpInv answered with state S");
+    end
+    if (xs_snoop_beats != 2) fail($sformatf("%0d snoop data beats to the home, expected 2", xs_snoop_beats));
+    expect_filter(a, 0, 0);
+  endtask
+
+  task automatic t_foreign_owner_poison();
+    // The owner answers with poisoned data. The home must get a poisoned answer
+    // (SnpPoison, or SnpData with poison on both beats) and never clean data.
+    link_msg_t s;
+    line_addr_t a = line_at(41, 1);
+    longint unsigned old;
+    old = mem_of(a);
+    preload_remote(a, ST_M, 0);
+    r_hold_snoops = 1;
+    home_local_request(a, 1);
+    take_held_snoop(a, s);
+    r_send_data(s.src_tag, DMETA_POISON, rvalue[a], a, 1);
+    rstate[a] = ST_I;
+    r_hold_snoops = 0;
+    wait_idle();
+    if (local_results.size() != 1) fail("foreign snoop not answered");
+    else if (!(local_results[0].snoop_poison ||
+               (xs_snoop_beats == 2 && xs_snoop_beats_poisoned == 2)))
+      fail("poisoned owner data reached the home unpoisoned");
+    if (xs_snoop_beats != xs_snoop_beats_poisoned) fail("clean snoop data beat from poisoned data");
+    expect_filter(a, 0, 0);
+    // the line's value is lost with the poison, memory keeps what the home holds
+    if (local_results.size() == 1 && local_results[0].snoop_poison && mem_of(a) != old)
+      fail("memory changed on a poisoned snoop answer");
+    ref_value[a] = mem_of(a);
+  endtask
+
   function automatic bit r_line_busy(line_addr_t a);
     for (int e = 0; e < 64; e++) if (rctx[e].kind != R_FREE && rctx[e].addr == a) return 1;
     return 0;
@@ -2189,6 +2276,8 @@ module tb_inbound;
       "wb_stale_release_race": t_wb_stale_release_race();
       "snoop_after_victim_write": t_snoop_after_victim_write();
       "rsnp_rotate_bp": t_rsnp_rotate();
+      "foreign_owner_beats": t_foreign_owner_beats();
+      "foreign_owner_poison": t_foreign_owner_poison();
       default: begin
         if (test_name.len() >= 6 && test_name.substr(0, 5) == "random") t_random(400);
         else $fatal(1, "unknown test %s", test_name);
