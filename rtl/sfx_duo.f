@@ -1,12 +1,17 @@
 rtl/sfx_pkg.sv
 rtl/sfx_in_pkg.sv
 rtl/sfx_out_pkg.sv
+rtl/sfx_export_pkg.sv
 rtl/sfx_stream_if.sv
 rtl/sfx_filter_if.sv
 rtl/sfx_search_if.sv
 rtl/sfx_req_arb_if.sv
 rtl/sfx_cfg_if.sv
 rtl/sfx_link_ctl_if.sv
+rtl/sfx_export_ctx_if.sv
+rtl/sfx_export_filter_side_if.sv
+rtl/sfx_export_link_side_if.sv
+rtl/sfx_export_answer_side_if.sv
 rtl/sfx_addr_decode.sv
 rtl/sfx_ram_1p.sv
 rtl/sfx_ram_1r1w.sv
@@ -17,6 +22,9 @@ rtl/sfx_power_mgr.sv
 rtl/sfx_export_data.sv
 rtl/sfx_export_evict.sv
 rtl/sfx_export_search.sv
+rtl/sfx_export_filter_port.sv
+rtl/sfx_export_link_port.sv
+rtl/sfx_export_answer.sv
 rtl/sfx_export_snoop.sv
 rtl/sfx_fabric_credit_return.sv
 rtl/sfx_fabric_egress.sv

@@ -1,6 +1,7 @@
 // Export snoop engine: home-agent snoops of exported lines and back-invalidations.
 module sfx_export_snoop
   import sfx_pkg::*;
+  import sfx_export_pkg::*;
 #(
     parameter  int SOCKETS = 2,
     localparam int LINKS   = SOCKETS - 1
@@ -26,58 +27,18 @@ module sfx_export_snoop
     output err_event_t err
 );
 
-  // Contexts 0 to 63 are the self-snoops of the inbound entries with the same
-  // index, contexts 64 to 79 the foreign snoop entries.
-  localparam int CONTEXTS = IN_ENTRIES + XSNP_ENTRIES;
-  localparam int CTX_W = $clog2(CONTEXTS);
-  localparam int EVICT_INDEX_W = $clog2(EVICT_ENTRIES);
-  localparam int LINE_INDEX_W = EVICT_INDEX_W + 1;  // {foreign, index} in the data buffer
-  localparam int PENDING_W = 2;
-  localparam int BACKOFF_W = 3;
   localparam int XSNP_INDEX_W = $clog2(XSNP_ENTRIES);
-  localparam int LOOKUP_COUNT_W = 3;
-
-  typedef enum logic [3:0] {
-    CX_FREE,
-    CX_FILTER,
-    CX_FILTER_WAIT,
-    CX_RETRY,  // every way of the set pinned
-    CX_EVICT_WAIT,  // line under back-invalidation
-    CX_SNOOP,
-    CX_WRITE,
-    CX_ANSWER,
-    CX_ANSWER_DATA,
-    CX_ANSWER_BUSY,
-    CX_REPORT
-  } ctx_state_e;
-
-  typedef struct packed {
-    ctx_state_e state;
-    fab_snp_op_e op;
-    line_addr_t addr;
-    node_t home_node;
-    home_tag_t home_tag;
-    logic force_miss;  // filter not ready yet
-    logic poison;
-    logic pinned;
-    logic [FILTER_WAY_W-1:0] way;
-    filter_entry_t entry;
-    presence_t send_mask;
-    presence_t sent_mask;
-    logic [PENDING_W-1:0] pending;
-    presence_t left;  // holders left after the snoops
-    logic data;
-    logic beat0;
-    logic evict_done;  // the eviction of the line was waited for
-    logic evict_data;  // answer from the eviction buffer
-    logic checked;  // self-snoop checked the filter without a kept eviction entry
-    logic lookup_after;  // self-snoop answers first and then looks the line up
-    logic [EVICT_INDEX_W-1:0] evict_index;
-    logic [BACKOFF_W-1:0] backoff;
-  } ctx_t;
 
   ctx_t ctx_q[CONTEXTS];
   ctx_t ctx_d[CONTEXTS];
+
+  // the parts below see the contexts and their own side of each port
+  sfx_export_ctx_if ctx_view ();
+  sfx_export_filter_side_if filter_side ();
+  sfx_export_link_side_if link_side ();
+  sfx_export_answer_side_if answer_side ();
+
+  assign ctx_view.ctx = ctx_q;
 
   // ---------------------------------------------------------------------------
   // SOCKETS
@@ -102,17 +63,6 @@ module sfx_export_snoop
       end
     end
   end
-
-  function automatic logic [CTX_W:0] lowest(logic [CONTEXTS-1:0] vec);
-    logic [CTX_W:0] result;
-    result = '0;
-    for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (vec[c]) begin
-        result = {1'b1, CTX_W'(c)};
-      end
-    end
-    return result;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // EVICTIONS AND DATA
@@ -157,16 +107,12 @@ module sfx_export_snoop
   logic                           done_valid;
   logic       [          CTX_W:0] done_owner;
 
-  tag_t                           link_rsp_tag;
   tag_t                           link_dat_tag;
 
-  assign link_rsp_in.ready = 1'b1;
-  assign link_dat_in.ready = 1'b1;
-  assign fab_rsp_in.ready  = 1'b1;
-  assign link_rsp_tag      = link_rsp_in.data.dst_tag;
-  assign link_dat_tag      = link_dat_in.data.tag;
-  assign evict_rsp_valid   = link_rsp_in.valid && link_rsp_tag.space == TAG_EVICT;
-  assign evict_data_valid  = link_dat_in.valid && link_dat_tag.space == TAG_EVICT;
+  assign fab_rsp_in.ready = 1'b1;
+  assign link_dat_tag     = link_dat_in.data.tag;
+  assign evict_rsp_valid  = link_rsp_in.valid && link_rsp_in.data.dst_tag.space == TAG_EVICT;
+  assign evict_data_valid = link_dat_in.valid && link_dat_tag.space == TAG_EVICT;
 
   sfx_export_evict #(
       .SOCKETS(SOCKETS)
@@ -220,8 +166,9 @@ module sfx_export_snoop
   logic [LINE_INDEX_W-1:0] buffer_line;
   logic                    foreign_data_ok;
 
+  assign foreign_data_ok = link_side.dat_valid;
   assign buffer_write = evict_data_ok || foreign_data_ok;
-  assign buffer_line  = {link_dat_tag.space == TAG_SNP, link_dat_tag.index[EVICT_INDEX_W-1:0]};
+  assign buffer_line = {link_dat_tag.space == TAG_SNP, link_dat_tag.index[EVICT_INDEX_W-1:0]};
 
   sfx_export_data #(
       .LINE_INDEX_W(LINE_INDEX_W),
@@ -264,18 +211,6 @@ module sfx_export_snoop
   line_addr_t ctx_addr[CONTEXTS];
   logic [EVICT_INDEX_W-1:0] ctx_evict_index[CONTEXTS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic lookup_room;  // an eviction entry is kept for every lookup in flight
-  logic [LOOKUP_COUNT_W-1:0] lookups_q;
-  logic [EVICT_INDEX_W:0] evict_free_count;
-
-  always_comb begin
-    evict_free_count = '0;
-    for (int v = 0; v < EVICT_ENTRIES; v++) begin
-      evict_free_count = evict_free_count + (EVICT_INDEX_W + 1)'(evict_free_vec[v]);
-    end
-  end
-
-  assign lookup_room = evict_free_count > (EVICT_INDEX_W + 1)'(lookups_q);
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -302,21 +237,11 @@ module sfx_export_snoop
     end
   end
 
-  logic [CTX_W:0] lookup_sel;
-  logic [CTX_W:0] write_sel;
-  logic [CTX_W:0] snoop_sel;
-  logic [CTX_W:0] answer_sel;
-  logic [CTX_W:0] data_sel;
-  logic [CTX_W:0] report_sel;
-  logic [CTX_W:0] evict_sel;
-  logic [CTX_W:0] foreign_free_sel;
-
-  // The ports rotate among the contexts, so that no snoop waits forever.
-  function automatic logic [CTX_W:0] rotate(logic [CONTEXTS-1:0] vec, logic [CTX_W-1:0] pointer);
-    logic [CONTEXTS-1:0] upper;
-    upper = vec & ~((CONTEXTS'(1) << pointer) - 1'b1);
-    return (|upper) ? lowest(upper) : lowest(vec);
-  endfunction
+  ctx_sel_t answer_sel;
+  ctx_sel_t data_sel;
+  ctx_sel_t report_sel;
+  ctx_sel_t evict_sel;
+  ctx_sel_t foreign_free_sel;
 
   typedef enum int {
     PORT_FILTER,
@@ -332,14 +257,14 @@ module sfx_export_snoop
   logic [PORTS-1:0] stalled;  // offered on an output and not taken
   logic [CTX_W-1:0] granted_index[PORTS];
 
-  assign lookup_sel       = rotate(want_lookup, pointer_q[PORT_FILTER]);
-  assign write_sel        = rotate(want_write, pointer_q[PORT_FILTER]);
-  assign snoop_sel        = rotate(want_snoop, pointer_q[PORT_SNOOP]);
-  assign answer_sel       = rotate(want_answer, pointer_q[PORT_ANSWER]);
-  assign data_sel         = rotate(want_data, pointer_q[PORT_DATA]);
-  assign report_sel       = rotate(want_report, pointer_q[PORT_REPORT]);
-  assign evict_sel        = lowest(want_evict);
-  assign foreign_free_sel = lowest(is_free & {{XSNP_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
+  assign filter_side.lookup_sel = rotate(want_lookup, pointer_q[PORT_FILTER]);
+  assign filter_side.write_sel  = rotate(want_write, pointer_q[PORT_FILTER]);
+  assign link_side.snoop_sel    = rotate(want_snoop, pointer_q[PORT_SNOOP]);
+  assign answer_sel             = rotate(want_answer, pointer_q[PORT_ANSWER]);
+  assign data_sel               = rotate(want_data, pointer_q[PORT_DATA]);
+  assign report_sel             = rotate(want_report, pointer_q[PORT_REPORT]);
+  assign evict_sel              = lowest(want_evict);
+  assign foreign_free_sel       = lowest(is_free & {{XSNP_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
 
   // ---------------------------------------------------------------------------
   // ACCEPTANCE
@@ -358,291 +283,113 @@ module sfx_export_snoop
                       foreign_free_sel;
 
   // ---------------------------------------------------------------------------
-  // FILTER PORT
+  // PORTS
   // ---------------------------------------------------------------------------
-  logic           filter_write;
-  logic [CTX_W:0] filter_sel;
-  // a selected context is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t           filter_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           filter_accept;
-  logic           filter_self;
-
-  // A request that the filter did not take is offered again unchanged.
-  logic           filter_stall_q;
-  logic           filter_stall_write_q;
-  logic           filter_stall_lookup_q;
-  logic [CTX_W:0] filter_stall_sel_q;
-  logic           filter_lookup;
-
-  assign filter_write = filter_stall_q ? filter_stall_write_q : write_sel[CTX_W];
-  assign filter_sel   = filter_stall_q ? filter_stall_sel_q : filter_write ? write_sel : lookup_sel;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      filter_stall_q <= 1'b0;
-    end else begin
-      filter_stall_q <= filter.req_valid && !filter.req_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    filter_stall_write_q  <= filter_write;
-    filter_stall_lookup_q <= filter_lookup;
-    filter_stall_sel_q    <= filter_sel;
-  end
-
-  assign filter_ctx = ctx_q[filter_sel[CTX_W-1:0]];
-  assign filter_self = filter_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES);
-
-  // A self-snoop without a kept eviction entry checks the filter instead of
-  // looking it up. A hit or an eviction of its own line needs no new entry, and
-  // evictions that wait for WbGo of lines held by proxy reads are then freed by
-  // those reads' self-snoops.
-  assign filter_lookup = !filter_write && filter_self &&
-                         (filter_stall_q ? filter_stall_lookup_q : lookup_room);
-
-  function automatic logic [PIN_W-1:0] pin_of(logic [CTX_W-1:0] c);
-    return (c < CTX_W'(IN_ENTRIES)) ? PIN_W'(PIN_IN_BASE) + PIN_W'(c) :
-           PIN_W'(PIN_XSNP_BASE) + PIN_W'(c - CTX_W'(IN_ENTRIES));
-  endfunction
-
-  always_comb begin
-    filter.req_valid = filter_sel[CTX_W];
-    filter.req_op    = filter_write ? FOP_WRITE : (filter_lookup ? FOP_LOOKUP : FOP_CHECK);
-    filter.req_addr  = filter_ctx.addr;
-    filter.req_way   = filter_ctx.way;
-    filter.req_pin   = pin_of(filter_sel[CTX_W-1:0]);
-    filter.req_pin_to = '0;
-    filter.req_entry = filter_ctx.entry;
-    filter.req_entry.tag = filter_ctx.addr[LINE_W-1:FILTER_SET_W];
-    filter.req_entry.presence = filter_ctx.left;
-    filter.req_entry.valid = |filter_ctx.left;
-    filter.req_entry.nru = 1'b1;
-    if (filter_ctx.sent_mask != '0) begin
-      filter.req_entry.owner_valid = 1'b0;
-    end
-  end
-
-  assign filter_accept = filter.req_valid && filter.req_ready;
-
-  // responses
+  // filter port
+  logic                          filter_accept;
+  logic                          filter_write;
+  logic                          filter_lookup;
+  logic      [        CTX_W-1:0] filter_sel;
   logic                          rsp_mine;
   logic      [        CTX_W-1:0] rsp_ctx;
-  logic                          rsp_self;
-  logic                          rsp_lookup;
+  presence_t                     rsp_holders;
   logic                          rsp_evict_match;
   logic      [EVICT_INDEX_W-1:0] rsp_evict_index;
-  presence_t                     rsp_holders;
 
-  always_comb begin
-    rsp_self = filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
-    rsp_mine = filter.rsp_valid && (rsp_self || filter.rsp_pin >= PIN_W'(PIN_XSNP_BASE));
-    rsp_ctx  = rsp_self ? CTX_W'(filter.rsp_pin) :
-               CTX_W'(IN_ENTRIES) + CTX_W'(filter.rsp_pin - PIN_W'(PIN_XSNP_BASE));
-    rsp_evict_match = 1'b0;
-    rsp_evict_index = '0;
-    // An eviction whose data a snoop already took has nothing left to wait for.
-    // It can still be active beside a newer eviction of the same line.
-    for (int v = EVICT_ENTRIES - 1; v >= 0; v--) begin
-      if (evict_active[v] && !evict_lent[v] && evict_addr[v] == ctx_q[rsp_ctx].addr) begin
-        rsp_evict_match = 1'b1;
-        rsp_evict_index = EVICT_INDEX_W'(v);
-      end
-    end
-  end
+  assign filter_side.evict_free   = evict_free_vec;
+  assign filter_side.evict_active = evict_active;
+  assign filter_side.evict_lent   = evict_lent;
+  assign filter_side.evict_addr   = evict_addr;
+  assign filter_accept            = filter_side.accept;
+  assign filter_write             = filter_side.write;
+  assign filter_lookup            = filter_side.lookup;
+  assign filter_sel               = filter_side.sel[CTX_W-1:0];
+  assign rsp_mine                 = filter_side.rsp_mine;
+  assign rsp_ctx                  = filter_side.rsp_ctx;
+  assign rsp_holders              = filter_side.rsp_holders;
+  assign rsp_evict_match          = filter_side.rsp_evict_match;
+  assign rsp_evict_index          = filter_side.rsp_evict_index;
+  assign evict_create             = filter_side.evict_create;
 
-  // writeback checks of the inbound tracker answer on the same pin slots
-  assign rsp_lookup   = rsp_mine && rsp_self && ctx_q[rsp_ctx].state == CX_FILTER_WAIT &&
-                        !ctx_q[rsp_ctx].checked;
-  assign evict_create = rsp_mine && rsp_self && filter.rsp_victim_valid;
-  assign rsp_holders = (filter.rsp_hit && filter.rsp_entry.valid) ? filter.rsp_entry.presence : '0;
+  sfx_export_filter_port u_filter_port (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctx   (ctx_view.reader),
+      .side  (filter_side.port),
+      .filter(filter)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lookups_q <= '0;
-    end else begin
-      lookups_q <= lookups_q + LOOKUP_COUNT_W'(filter_accept && filter_lookup) -
-                   LOOKUP_COUNT_W'(rsp_lookup);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // LINK SNOOPS
-  // ---------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                snoop_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SOCKET_W-1:0] snoop_remote;
+  // link port
   logic                ctx_snoop;
   logic [   CTX_W-1:0] snoop_index;
+  logic [SOCKET_W-1:0] snoop_remote;
+  logic                rsp_ctx_valid;
+  logic [   CTX_W-1:0] rsp_ctx_index;
+  logic                dat_ctx_valid;
+  logic [   CTX_W-1:0] dat_ctx_index;
+  logic                self_data_valid;
+  logic [   CTX_W-1:0] self_data_index;
 
-  logic                evict_snoop_hold_q;  // a stalled back-invalidation keeps the port
+  assign link_side.evict_snoop_valid = evict_snoop_valid;
+  assign link_side.evict_snoop       = evict_snoop;
+  assign evict_snoop_ready           = link_side.evict_snoop_ready;
+  assign ctx_snoop                   = link_side.snoop_valid;
+  assign snoop_index                 = link_side.snoop_index;
+  assign snoop_remote                = link_side.snoop_remote;
+  assign rsp_ctx_valid               = link_side.rsp_valid;
+  assign rsp_ctx_index               = link_side.rsp_index;
+  assign dat_ctx_valid               = link_side.dat_valid;
+  assign dat_ctx_index               = link_side.dat_index;
+  assign self_data_valid             = link_side.self_data_valid;
+  assign self_data_index             = link_side.self_data_index;
 
-  assign snoop_index = snoop_sel[CTX_W-1:0];
-  assign snoop_ctx   = ctx_q[snoop_index];
-  assign ctx_snoop   = snoop_sel[CTX_W] && !evict_snoop_hold_q;
+  sfx_export_link_port #(
+      .SOCKETS(SOCKETS)
+  ) u_link_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .socket_id      (cfg.socket_id),
+      .ctx            (ctx_view.reader),
+      .side           (link_side.port),
+      .link_snp       (link_snp),
+      .link_rsp_in    (link_rsp_in),
+      .link_dat_in    (link_dat_in),
+      .self_snoop_data(self_snoop_data)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evict_snoop_hold_q <= 1'b0;
-    end else begin
-      evict_snoop_hold_q <= !ctx_snoop && evict_snoop_valid && !link_snp.ready;
-    end
-  end
-
-  always_comb begin
-    snoop_remote = '0;
-    for (int j = PRESENCE_W - 1; j >= 0; j--) begin
-      if (snoop_ctx.send_mask[j]) begin
-        snoop_remote = SOCKET_W'(j);
-      end
-    end
-  end
-
-  always_comb begin
-    link_snp.valid = ctx_snoop || evict_snoop_valid;
-    link_snp.data  = evict_snoop;
-    if (ctx_snoop) begin
-      link_snp.data.socket = holder_socket(snoop_remote, cfg.socket_id);
-      link_snp.data.vc = VC_SNP;
-      link_snp.data.op = (snoop_ctx.op == FSNP_INV) ? OP_W'(LSNP_INV) : OP_W'(LSNP_SHARED);
-      link_snp.data.addr = snoop_ctx.addr;
-      link_snp.data.src_tag = (snoop_index < CTX_W'(IN_ENTRIES)) ?
-      '{space: TAG_IN, index: ENTRY_W'(snoop_index)}
-      :
-      '{space: TAG_SNP, index: ENTRY_W'(snoop_index - CTX_W'(IN_ENTRIES))};
-      link_snp.data.dst_tag = '0;
-      link_snp.data.state = '0;
-      link_snp.data.poison = 1'b0;
-    end
-  end
-
-  assign evict_snoop_ready = !ctx_snoop && link_snp.ready;
-
-  // ---------------------------------------------------------------------------
-  // RESPONSES FROM THE HOLDERS
-  // ---------------------------------------------------------------------------
-  logic             rsp_ctx_valid;
-  logic [CTX_W-1:0] rsp_ctx_index;
-  logic             dat_ctx_valid;
-  logic [CTX_W-1:0] dat_ctx_index;
-  logic             self_data_valid;
-  logic [CTX_W-1:0] self_data_index;
-
-  always_comb begin
-    rsp_ctx_valid = 1'b0;
-    rsp_ctx_index = '0;
-    if (link_rsp_in.valid && link_rsp_tag.space == TAG_IN) begin
-      rsp_ctx_valid = 1'b1;
-      rsp_ctx_index = CTX_W'(link_rsp_tag.index);
-    end else if (link_rsp_in.valid && link_rsp_tag.space == TAG_SNP &&
-                 link_rsp_tag.index < ENTRY_W'(XSNP_ENTRIES)) begin
-      rsp_ctx_valid = 1'b1;
-      rsp_ctx_index = CTX_W'(IN_ENTRIES) + CTX_W'(link_rsp_tag.index);
-    end
-    rsp_ctx_valid = rsp_ctx_valid && ctx_q[rsp_ctx_index].state == CX_SNOOP &&
-                    ctx_q[rsp_ctx_index].pending != '0 &&
-                    (link_rsp_in.data.op == OP_W'(LRSP_SNP_I) ||
-                     link_rsp_in.data.op == OP_W'(LRSP_SNP_S) ||
-                     link_rsp_in.data.op == OP_W'(LRSP_SNP_POISON));
-
-    dat_ctx_valid = link_dat_in.valid && link_dat_tag.space == TAG_SNP &&
-                    link_dat_tag.index < ENTRY_W'(XSNP_ENTRIES);
-    dat_ctx_index = CTX_W'(IN_ENTRIES) + CTX_W'(link_dat_tag.index);
-    // beat 1 only after beat 0, and each beat once
-    dat_ctx_valid = dat_ctx_valid && ctx_q[dat_ctx_index].state == CX_SNOOP &&
-                    ctx_q[dat_ctx_index].pending != '0 &&
-                    link_dat_in.data.beat == ctx_q[dat_ctx_index].beat0;
-
-    self_data_index = CTX_W'(self_snoop_data.data.index);
-    self_data_valid = self_snoop_data.valid && ctx_q[self_data_index].state == CX_SNOOP &&
-                      ctx_q[self_data_index].pending != '0;
-  end
-
-  assign foreign_data_ok       = dat_ctx_valid;
-  assign self_snoop_data.ready = 1'b1;
-
-  // ---------------------------------------------------------------------------
-  // ANSWERS
-  // ---------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t answer_ctx;
-  ctx_t data_ctx;
-  ctx_t report_ctx;
-  ctx_t evict_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // answer port
   logic evict_take;
 
-  assign answer_ctx = ctx_q[answer_sel[CTX_W-1:0]];
-  assign data_ctx   = ctx_q[data_sel[CTX_W-1:0]];
-  assign report_ctx = ctx_q[report_sel[CTX_W-1:0]];
-  assign evict_ctx  = ctx_q[evict_sel[CTX_W-1:0]];
+  assign answer_side.answer_sel       = answer_sel;
+  assign answer_side.data_sel         = data_sel;
+  assign answer_side.report_sel       = report_sel;
+  assign answer_side.evict_sel        = evict_sel;
+  assign answer_side.evict_job_valid  = evict_job_valid;
+  assign answer_side.evict_job_index  = evict_job_index;
+  assign answer_side.evict_job_header = evict_job_header;
+  assign answer_side.evict_active     = evict_active;
+  assign answer_side.evict_lendable   = evict_lendable;
+  assign answer_side.evict_addr       = evict_addr;
+  assign answer_side.job_ready        = job_ready;
+  assign answer_side.done_valid       = done_valid;
+  assign answer_side.done_owner       = done_owner;
+  assign evict_take                   = answer_side.evict_take;
+  assign evict_job_ready              = answer_side.evict_job_ready;
+  assign lend_done_valid              = answer_side.lend_done_valid;
+  assign lend_done_index              = answer_side.lend_done_index;
+  assign job_valid                    = answer_side.job_valid;
+  assign job_line                     = answer_side.job_line;
+  assign job_owner                    = answer_side.job_owner;
+  assign job_header                   = answer_side.job_header;
+  assign take_valid                   = evict_take;
+  assign take_index                   = ctx_q[evict_sel[CTX_W-1:0]].evict_index;
 
-  always_comb begin
-    fab_rsp_out.valid     = answer_sel[CTX_W];
-    fab_rsp_out.data.dst  = answer_ctx.home_node;
-    fab_rsp_out.data.src  = NODE_BRIDGE;
-    fab_rsp_out.data.tag  = answer_ctx.home_tag;
-    fab_rsp_out.data.addr = answer_ctx.addr;
-    if (answer_ctx.poison) begin
-      fab_rsp_out.data.op = FRSP_SNP_POISON;
-    end else if (!answer_ctx.force_miss && |answer_ctx.left) begin
-      fab_rsp_out.data.op = FRSP_SNP_S;
-    end else begin
-      fab_rsp_out.data.op = FRSP_SNP_I;
-    end
-  end
-
-  // context data ahead of eviction writebacks
-  always_comb begin
-    job_valid  = data_sel[CTX_W] || evict_job_valid;
-    job_header = evict_job_header;
-    job_line   = {1'b0, evict_job_index};
-    job_owner  = {1'b1, CTX_W'(evict_job_index)};
-    if (data_sel[CTX_W]) begin
-      job_header = '0;
-      job_header.op = FDAT_SNP_DATA;
-      job_header.dst = data_ctx.home_node;
-      job_header.src = NODE_BRIDGE;
-      job_header.tag = data_ctx.home_tag;
-      job_header.home_tag = data_ctx.home_tag;
-      job_header.state = (|data_ctx.left) ? 2'(SNPST_S) : 2'(SNPST_I);
-      job_header.addr = data_ctx.addr;
-      job_owner = {1'b0, data_sel[CTX_W-1:0]};
-      job_line            = data_ctx.evict_data ? {1'b0, data_ctx.evict_index} :
-                            {1'b1, EVICT_INDEX_W'(data_sel[CTX_W-1:0] - CTX_W'(IN_ENTRIES))};
-    end
-  end
-
-  assign evict_job_ready = !data_sel[CTX_W] && job_ready;
-  assign lend_done_valid = done_valid && !done_owner[CTX_W] &&
-                           ctx_q[done_owner[CTX_W-1:0]].evict_data;
-  assign lend_done_index = ctx_q[done_owner[CTX_W-1:0]].evict_index;
-
-  always_comb begin
-    self_snoop_done.valid = report_sel[CTX_W];
-    self_snoop_done.data.index = ENTRY_W'(report_sel[CTX_W-1:0]);
-    self_snoop_done.data.pinned = report_ctx.pinned;
-    self_snoop_done.data.way = report_ctx.way;
-    self_snoop_done.data.presence = report_ctx.left;
-    self_snoop_done.data.owner_valid      = report_ctx.entry.owner_valid && report_ctx.sent_mask == '0 &&
-                                            |report_ctx.left;
-    self_snoop_done.data.owner = report_ctx.entry.owner;
-    self_snoop_done.data.forward_data     = report_ctx.data && !report_ctx.poison &&
-                                            !report_ctx.evict_data;
-    self_snoop_done.data.snoop_state = (|report_ctx.left) ? 2'(SNPST_S) : 2'(SNPST_I);
-    self_snoop_done.data.home_node = report_ctx.home_node;
-    self_snoop_done.data.home_tag = report_ctx.home_tag;
-  end
-
-  // a snoop waiting on an eviction borrows its dirty data
-  assign evict_take = evict_sel[CTX_W] && evict_active[evict_ctx.evict_index] &&
-                      evict_addr[evict_ctx.evict_index] == evict_ctx.addr &&
-                      evict_lendable[evict_ctx.evict_index];
-  assign take_valid = evict_take;
-  assign take_index = evict_ctx.evict_index;
+  sfx_export_answer u_answer (
+      .ctx            (ctx_view.reader),
+      .side           (answer_side.port),
+      .fab_rsp_out    (fab_rsp_out),
+      .self_snoop_done(self_snoop_done)
+  );
 
   // ---------------------------------------------------------------------------
   // ARBITRATION POINTERS

@@ -1,10 +1,15 @@
 +define+SFX_TB_RTL_FILTER
 rtl/sfx_pkg.sv
 rtl/sfx_in_pkg.sv
+rtl/sfx_export_pkg.sv
 rtl/sfx_stream_if.sv
 rtl/sfx_filter_if.sv
 rtl/sfx_search_if.sv
 rtl/sfx_cfg_if.sv
+rtl/sfx_export_ctx_if.sv
+rtl/sfx_export_filter_side_if.sv
+rtl/sfx_export_link_side_if.sv
+rtl/sfx_export_answer_side_if.sv
 rtl/sfx_addr_decode.sv
 rtl/sfx_clock_gate.sv
 rtl/sfx_ram_1r1w.sv
@@ -21,6 +26,9 @@ rtl/sfx_in_tracker.sv
 rtl/sfx_export_data.sv
 rtl/sfx_export_evict.sv
 rtl/sfx_export_search.sv
+rtl/sfx_export_filter_port.sv
+rtl/sfx_export_link_port.sv
+rtl/sfx_export_answer.sv
 rtl/sfx_export_snoop.sv
 rtl/chk/sfx_in_tracker_chk.sv
 rtl/chk/sfx_export_snoop_chk.sv

@@ -1,0 +1,64 @@
+// Between the export snoop contexts and their filter port.
+interface sfx_export_filter_side_if;
+  import sfx_pkg::*;
+  import sfx_export_pkg::*;
+
+  // CONTEXTS TO PORT
+  ctx_sel_t                       lookup_sel;
+  ctx_sel_t                       write_sel;
+  logic       [EVICT_ENTRIES-1:0] evict_free;
+  logic       [EVICT_ENTRIES-1:0] evict_active;
+  logic       [EVICT_ENTRIES-1:0] evict_lent;
+  line_addr_t                     evict_addr                            [EVICT_ENTRIES];
+
+  // PORT TO CONTEXTS
+  logic                           accept;
+  logic                           write;
+  logic                           lookup;  // FOP_LOOKUP, else FOP_CHECK
+  ctx_sel_t                       sel;
+  logic                           rsp_mine;
+  logic       [        CTX_W-1:0] rsp_ctx;
+  logic                           rsp_evict_match;
+  logic       [EVICT_INDEX_W-1:0] rsp_evict_index;
+  presence_t                      rsp_holders;
+  logic                           evict_create;
+
+  modport contexts(
+      output lookup_sel,
+      output write_sel,
+      output evict_free,
+      output evict_active,
+      output evict_lent,
+      output evict_addr,
+      input accept,
+      input write,
+      input lookup,
+      input sel,
+      input rsp_mine,
+      input rsp_ctx,
+      input rsp_evict_match,
+      input rsp_evict_index,
+      input rsp_holders,
+      input evict_create
+  );
+
+  modport port(
+      input lookup_sel,
+      input write_sel,
+      input evict_free,
+      input evict_active,
+      input evict_lent,
+      input evict_addr,
+      output accept,
+      output write,
+      output lookup,
+      output sel,
+      output rsp_mine,
+      output rsp_ctx,
+      output rsp_evict_match,
+      output rsp_evict_index,
+      output rsp_holders,
+      output evict_create
+  );
+
+endinterface

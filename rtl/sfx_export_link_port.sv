@@ -1,0 +1,114 @@
+// Link port of the export snoop engine: snoops to remote holders and their answers.
+module sfx_export_link_port
+  import sfx_pkg::*;
+  import sfx_export_pkg::*;
+#(
+    parameter int SOCKETS = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input socket_t socket_id,
+    sfx_export_ctx_if.reader ctx,
+    sfx_export_link_side_if.port side,
+    sfx_stream_if.src link_snp,
+    sfx_stream_if.dst link_rsp_in,
+    sfx_stream_if.dst link_dat_in,
+    sfx_stream_if.dst self_snoop_data
+);
+
+  function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
+    return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SNOOPS
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t snoop_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic evict_snoop_hold_q;  // a stalled back-invalidation keeps the port
+
+  assign side.snoop_index = side.snoop_sel[CTX_W-1:0];
+  assign snoop_ctx        = ctx.ctx[side.snoop_index];
+  assign side.snoop_valid = side.snoop_sel[CTX_W] && !evict_snoop_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evict_snoop_hold_q <= 1'b0;
+    end else begin
+      evict_snoop_hold_q <= !side.snoop_valid && side.evict_snoop_valid && !link_snp.ready;
+    end
+  end
+
+  always_comb begin
+    side.snoop_remote = '0;
+    for (int j = PRESENCE_W - 1; j >= 0; j--) begin
+      if (snoop_ctx.send_mask[j]) begin
+        side.snoop_remote = SOCKET_W'(j);
+      end
+    end
+  end
+
+  always_comb begin
+    link_snp.valid = side.snoop_valid || side.evict_snoop_valid;
+    link_snp.data  = side.evict_snoop;
+    if (side.snoop_valid) begin
+      link_snp.data.socket = holder_socket(side.snoop_remote, socket_id);
+      link_snp.data.vc = VC_SNP;
+      link_snp.data.op = (snoop_ctx.op == FSNP_INV) ? OP_W'(LSNP_INV) : OP_W'(LSNP_SHARED);
+      link_snp.data.addr = snoop_ctx.addr;
+      link_snp.data.src_tag = (side.snoop_index < CTX_W'(IN_ENTRIES)) ?
+      '{space: TAG_IN, index: ENTRY_W'(side.snoop_index)}
+      :
+      '{space: TAG_SNP, index: ENTRY_W'(side.snoop_index - CTX_W'(IN_ENTRIES))};
+      link_snp.data.dst_tag = '0;
+      link_snp.data.state = '0;
+      link_snp.data.poison = 1'b0;
+    end
+  end
+
+  assign side.evict_snoop_ready = !side.snoop_valid && link_snp.ready;
+
+  // ---------------------------------------------------------------------------
+  // RESPONSES FROM THE HOLDERS
+  // ---------------------------------------------------------------------------
+  tag_t rsp_tag;
+  tag_t dat_tag;
+
+  assign link_rsp_in.ready     = 1'b1;
+  assign link_dat_in.ready     = 1'b1;
+  assign self_snoop_data.ready = 1'b1;
+  assign rsp_tag               = link_rsp_in.data.dst_tag;
+  assign dat_tag               = link_dat_in.data.tag;
+
+  always_comb begin
+    side.rsp_valid = 1'b0;
+    side.rsp_index = '0;
+    if (link_rsp_in.valid && rsp_tag.space == TAG_IN) begin
+      side.rsp_valid = 1'b1;
+      side.rsp_index = CTX_W'(rsp_tag.index);
+    end else if (link_rsp_in.valid && rsp_tag.space == TAG_SNP &&
+                 rsp_tag.index < ENTRY_W'(XSNP_ENTRIES)) begin
+      side.rsp_valid = 1'b1;
+      side.rsp_index = CTX_W'(IN_ENTRIES) + CTX_W'(rsp_tag.index);
+    end
+    side.rsp_valid = side.rsp_valid && ctx.ctx[side.rsp_index].state == CX_SNOOP &&
+        ctx.ctx[side.rsp_index].pending != '0 &&
+        (link_rsp_in.data.op == OP_W'(LRSP_SNP_I) ||
+         link_rsp_in.data.op == OP_W'(LRSP_SNP_S) ||
+         link_rsp_in.data.op == OP_W'(LRSP_SNP_POISON));
+
+    // beat 1 only after beat 0, and each beat once
+    side.dat_index = CTX_W'(IN_ENTRIES) + CTX_W'(dat_tag.index);
+    side.dat_valid = link_dat_in.valid && dat_tag.space == TAG_SNP &&
+        dat_tag.index < ENTRY_W'(XSNP_ENTRIES) &&
+        ctx.ctx[side.dat_index].state == CX_SNOOP && ctx.ctx[side.dat_index].pending != '0 &&
+        link_dat_in.data.beat == ctx.ctx[side.dat_index].beat0;
+
+    side.self_data_index = CTX_W'(self_snoop_data.data.index);
+    side.self_data_valid = self_snoop_data.valid &&
+        ctx.ctx[side.self_data_index].state == CX_SNOOP &&
+        ctx.ctx[side.self_data_index].pending != '0;
+  end
+
+endmodule
