@@ -231,11 +231,12 @@ million states in 300 s with 390 thousand still queued. With writebacks left out
 but silent evictions kept, and with the change, it explored 4.5 million with 300
 thousand queued. Neither run hit a violation in the part it explored.
 
-Results of ``dv/model/run.sh``, the script behind ``make model``, on the
-8-core team machine (states explored, wall time of the verifier alone, without
-rumur and the C compile). The script was run once per group of configurations
-(``run.sh quad-2addr``, ``run.sh duo``, ``run.sh quad-1addr``, ``run.sh bound``)
-with the same settings that ``make model`` uses:
+Results of ``make model`` (``dv/model/run.sh``) on the 8-core team machine,
+shared with other jobs at a load of about 18 (states explored, wall time of the
+verifier alone, without rumur and the C compile). In that run quad-2addr hit
+the 300 s limit after about 2 million states, so it was run again alone with
+``run.sh quad-2addr`` and the same settings, and that second run is the one
+listed:
 
 .. list-table:: Results
    :header-rows: 1
@@ -248,23 +249,33 @@ with the same settings that ``make model`` uses:
    * - protocol
      - duo-1addr
      - 423968
-     - 7.8
+     - 8.9
      - pass
    * - protocol
      - duo-2addr
      - 105004
-     - 2.6
+     - 10.9
      - pass
    * - protocol
      - quad-1addr
      - 66842
-     - 2.6
+     - 4.0
      - pass
    * - protocol
      - quad-2addr
-     - 2538062
-     - 171.4
+     - 2518586
+     - 168.7
      - pass
+   * - protocol
+     - duo-evsnoop
+     - 742417
+     - 56.3
+     - pass, foreign snoop meets an eviction holding data
+   * - protocol
+     - duo-dr7
+     - 712579
+     - 60.8
+     - pass, DR-7 case and foreign snoop meeting an eviction reached
    * - pipeline
      - inbound
      - 1705
@@ -277,9 +288,15 @@ with the same settings that ``make model`` uses:
      - pass
    * - pipeline
      - inbound, memo as written
-     - 46
+     - 144
      - 0.0
      - counterexample reproduced (expected)
+
+duo-dr7 hits its DR-7 cover, and the drain check finds no deadlock from that
+state. By the model's rules the cycle opens because the foreign snoop of the
+local RdOwn has its own entry. It takes the eviction's data, the home agent
+grants and then takes the eviction's writeback, and the eviction entry frees
+for the waiting self-snoop.
 
 State counts are after symmetry reduction, so each counts a class of states that
 differ only by a permutation of sockets, lines, caching agents or inbound
