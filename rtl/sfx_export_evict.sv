@@ -25,6 +25,7 @@ module sfx_export_evict
     output line_addr_t addr[EVICT_ENTRIES],
     output logic [EVICT_ENTRIES-1:0] answered,  // all holders answered
     output logic [EVICT_ENTRIES-1:0] lendable,  // dirty data not yet written back
+    output logic [EVICT_ENTRIES-1:0] lent,  // data already taken by a snoop
 
     // A WAITING HOME-AGENT SNOOP
     input logic                     take_valid,
@@ -90,6 +91,7 @@ module sfx_export_evict
     logic dirty;
     logic taken;  // data lent to a waiting snoop, nothing is written back
     logic lend_open;  // the snoop still reads the buffer
+    logic req_offered;  // WbReq offered and not yet taken by the port
     node_t home_node;
   } evict_entry_t;
 
@@ -100,24 +102,37 @@ module sfx_export_evict
     return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
   endfunction
 
+  // An entry whose data was lent while its WbReq waits at the home frees
+  // before WbGo and keeps only the WbCancel it owes. That WbGo can wait for a
+  // proxy read of the line, whose self-snoop can need an eviction entry for its
+  // lookup. A new eviction in the entry sends no WbReq until the cancel is out,
+  // because both would carry the same tag.
+  logic       [EVICT_ENTRIES-1:0] owed_q;
+  logic       [EVICT_ENTRIES-1:0] owed_go_q;
+  logic       [EVICT_ENTRIES-1:0] owed_busy_q;
+  line_addr_t                     owed_addr_q     [EVICT_ENTRIES];
+  node_t                          owed_home_q     [EVICT_ENTRIES];
+  logic       [EVICT_ENTRIES-1:0] owed_free;
+  logic       [EVICT_ENTRIES-1:0] owed_job;
+
   // ---------------------------------------------------------------------------
   // SELECTION
   // ---------------------------------------------------------------------------
-  logic                     snoop_found;
-  logic [EVICT_INDEX_W-1:0] snoop_index;
-  logic [     SOCKET_W-1:0] snoop_remote;
-  logic                     req_found;
-  logic [EVICT_INDEX_W-1:0] req_index;
-  logic                     job_found;
-  logic                     done_found;
-  logic [EVICT_INDEX_W-1:0] done_index;
+  logic                           snoop_found;
+  logic       [EVICT_INDEX_W-1:0] snoop_index;
+  logic       [     SOCKET_W-1:0] snoop_remote;
+  logic                           req_found;
+  logic       [EVICT_INDEX_W-1:0] req_index;
+  logic                           job_found;
+  logic                           done_found;
+  logic       [EVICT_INDEX_W-1:0] done_index;
 
   // The ports rotate, so that no entry waits forever under backpressure. A
   // port that offered and was not taken starts at the same entry next cycle,
   // so its output holds until accepted.
-  logic [EVICT_INDEX_W-1:0] snoop_pointer_q;
-  logic [EVICT_INDEX_W-1:0] req_pointer_q;
-  logic [EVICT_INDEX_W-1:0] job_pointer_q;
+  logic       [EVICT_INDEX_W-1:0] snoop_pointer_q;
+  logic       [EVICT_INDEX_W-1:0] req_pointer_q;
+  logic       [EVICT_INDEX_W-1:0] job_pointer_q;
 
   always_comb begin
     free_found  = 1'b0;
@@ -135,6 +150,7 @@ module sfx_export_evict
       active[v] = entry_q[v].state != EV_FREE;
       addr[v] = entry_q[v].addr;
       answered[v] = entry_q[v].state != EV_FREE && entry_q[v].state != EV_SNOOP;
+      lent[v] = entry_q[v].taken;
       lendable[v] = entry_q[v].dirty && !entry_q[v].taken &&
                     (entry_q[v].state == EV_WB_REQ || entry_q[v].state == EV_GO_WAIT);
       if (entry_q[v].state == EV_FREE) begin
@@ -154,12 +170,13 @@ module sfx_export_evict
         snoop_index = k;
       end
       k = req_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_WB_REQ && !entry_q[k].taken) begin
+      if (entry_q[k].state == EV_WB_REQ && (!entry_q[k].taken || entry_q[k].req_offered) &&
+          !owed_q[k]) begin
         req_found = 1'b1;
         req_index = k;
       end
       k = job_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_WB_DATA || entry_q[k].state == EV_CANCEL) begin
+      if (entry_q[k].state == EV_WB_DATA || entry_q[k].state == EV_CANCEL || owed_job[k]) begin
         job_found = 1'b1;
         job_index = k;
       end
@@ -221,9 +238,12 @@ module sfx_export_evict
   assign rsp_ok   = rsp_valid && entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
                     entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
   assign data_ok  = data_valid && entry_q[data_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
-                    entry_q[data_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
+                    entry_q[data_tag.index[EVICT_INDEX_W-1:0]].pending != '0 &&
+                    data.beat == entry_q[data_tag.index[EVICT_INDEX_W-1:0]].beat0;
   assign go_ok    = go_valid && go.op == FRSP_WB_GO &&
-                    entry_q[go_tag.index[EVICT_INDEX_W-1:0]].state == EV_GO_WAIT;
+                    (entry_q[go_tag.index[EVICT_INDEX_W-1:0]].state == EV_GO_WAIT ||
+                     (owed_q[go_tag.index[EVICT_INDEX_W-1:0]] &&
+                      !owed_go_q[go_tag.index[EVICT_INDEX_W-1:0]]));
 
   always_comb begin
     wb_req_valid      = req_found;
@@ -243,6 +263,49 @@ module sfx_export_evict
     job_header.tag      = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
     job_header.home_tag = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
     job_header.addr     = entry_q[job_index].addr;
+    if (owed_job[job_index]) begin
+      job_header.op   = FDAT_WB_CANCEL;
+      job_header.dst  = owed_home_q[job_index];
+      job_header.addr = owed_addr_q[job_index];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OWED CANCELS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+      owed_job[v] = owed_go_q[v] && !owed_busy_q[v];
+      owed_free[v] = entry_q[v].state == EV_GO_WAIT && entry_q[v].taken &&
+                     !entry_q[v].lend_open &&
+                     !(go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+      if (!rst_n) begin
+        owed_q[v]      <= 1'b0;
+        owed_go_q[v]   <= 1'b0;
+        owed_busy_q[v] <= 1'b0;
+      end else if (owed_free[v]) begin
+        owed_q[v]      <= 1'b1;
+        owed_addr_q[v] <= entry_q[v].addr;
+      end else if (owed_q[v]) begin
+        if (go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
+          owed_go_q[v]   <= 1'b1;
+          owed_home_q[v] <= go.src;
+        end
+        if (job_valid && job_ready && job_index == EVICT_INDEX_W'(v) && owed_job[v]) begin
+          owed_busy_q[v] <= 1'b1;
+        end
+        if (job_done_valid && job_done_index == EVICT_INDEX_W'(v) && owed_busy_q[v]) begin
+          owed_q[v]      <= 1'b0;
+          owed_go_q[v]   <= 1'b0;
+          owed_busy_q[v] <= 1'b0;
+        end
+      end
+    end
   end
 
   assign release_valid = done_found;
@@ -298,11 +361,14 @@ module sfx_export_evict
           end
         end
 
+        // A WbReq that the port has seen stays offered after a take, because a
+        // stalled request must not change. Its WbGo is then answered by WbCancel.
         EV_WB_REQ: begin
-          if (entry_q[v].taken) begin
-            entry_d[v].state = EV_LEND;
-          end else if (wb_req_valid && wb_req_ready && req_index == EVICT_INDEX_W'(v)) begin
+          entry_d[v].req_offered = wb_req_valid && !wb_req_ready && req_index == EVICT_INDEX_W'(v);
+          if (wb_req_valid && wb_req_ready && req_index == EVICT_INDEX_W'(v)) begin
             entry_d[v].state = EV_GO_WAIT;
+          end else if (entry_q[v].taken && !entry_q[v].req_offered) begin
+            entry_d[v].state = EV_LEND;
           end
         end
 
@@ -310,17 +376,19 @@ module sfx_export_evict
           if (go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
             entry_d[v].home_node = go.src;
             entry_d[v].state = entry_q[v].taken ? EV_CANCEL : EV_WB_DATA;
+          end else if (owed_free[v]) begin
+            entry_d[v].state = EV_DONE;
           end
         end
 
         EV_WB_DATA, EV_CANCEL: begin
-          if (job_ready && job_index == EVICT_INDEX_W'(v)) begin
+          if (job_ready && job_index == EVICT_INDEX_W'(v) && !owed_job[v]) begin
             entry_d[v].state = (entry_q[v].state == EV_CANCEL) ? EV_CANCEL_BUSY : EV_WB_BUSY;
           end
         end
 
         EV_WB_BUSY, EV_CANCEL_BUSY: begin
-          if (job_done_valid && job_done_index == EVICT_INDEX_W'(v)) begin
+          if (job_done_valid && job_done_index == EVICT_INDEX_W'(v) && !owed_busy_q[v]) begin
             entry_d[v].state = (entry_q[v].state == EV_CANCEL_BUSY) ? EV_LEND : EV_DONE;
           end
         end
