@@ -510,7 +510,7 @@ module sfx_in_tracker
       rsnp_link_priority_q <= 1'b0;
     end else if (link_rsp.valid) begin
       // a stalled message keeps the port, a taken one passes the turn
-      rsnp_link_priority_q <= req_link_rsp ^ link_rsp.ready;
+      rsnp_link_priority_q <= req_link_rsp ? link_rsp.ready : !link_rsp.ready;
     end
   end
 
@@ -555,7 +555,7 @@ module sfx_in_tracker
     if (!rst_n) begin
       rsnp_job_priority_q <= 1'b0;
     end else if (link_job_valid) begin
-      rsnp_job_priority_q <= req_link_job ^ link_job_ready;
+      rsnp_job_priority_q <= req_link_job ? link_job_ready : !link_job_ready;
     end
   end
 
