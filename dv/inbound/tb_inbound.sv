@@ -2124,6 +2124,36 @@ module tb_inbound;
     if (rsnp_worst_wait > 600) fail("a remote snoop entry waited too long for its turn");
   endtask
 
+  task automatic t_link_rsp_share();
+    // Error completions of request entries and remote snoop answers share the
+    // link RSP port under backpressure, so a stalled message meets a ready one
+    // of the other source. The stability check must see every stall held.
+    int reads = 0;
+    int snoops = 0;
+    for (int n = 0; n < 2000; n++) begin
+      int e;
+      if (n % 2 == 0 && r_alloc() >= 0 && q_it_req.size() < 2) begin
+        r_read(REMOTE_HOMED + 256 + (n % 512), n[1], e);
+        reads++;
+      end
+      if (snp_credits > 0 && q_it_snp.size() == 0) begin
+        link_msg_t s = '0;
+        s.socket = REMOTE;
+        s.vc = VC_SNP;
+        s.op = OP_W'(LSNP_SHARED);
+        s.addr = REMOTE_HOMED + 1024 + snoops;
+        s.src_tag = '{space: TAG_SNP, index: ENTRY_W'(snoops % 32)};
+        q_it_snp.push_back(s);
+        snoops++;
+      end
+      @(posedge clk);
+    end
+    wait_idle();
+    $display("link response sharing: %0d error completions, %0d snoop answers", reads, snoops);
+    if (err_comp_seen != reads) fail("an error completion was lost");
+    if (remote_snoop_replies != snoops) fail("a remote snoop answer was lost");
+  endtask
+
   function automatic bit r_line_busy(line_addr_t a);
     for (int e = 0; e < 64; e++) if (rctx[e].kind != R_FREE && rctx[e].addr == a) return 1;
     return 0;
@@ -2189,6 +2219,7 @@ module tb_inbound;
       "wb_stale_release_race": t_wb_stale_release_race();
       "snoop_after_victim_write": t_snoop_after_victim_write();
       "rsnp_rotate_bp": t_rsnp_rotate();
+      "link_rsp_share_bp": t_link_rsp_share();
       default: begin
         if (test_name.len() >= 6 && test_name.substr(0, 5) == "random") t_random(400);
         else $fatal(1, "unknown test %s", test_name);
