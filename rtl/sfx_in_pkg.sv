@@ -34,6 +34,9 @@ package sfx_in_pkg;
 
   localparam int STATE_W = 6;
 
+  // FOP_MOVE destination that drops the pin without an array access
+  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;
+
   typedef enum logic [STATE_W-1:0] {
     RQ_FREE,
     RQ_PARK,  // on the wake list of the line owner
@@ -62,9 +65,7 @@ package sfx_in_pkg;
     RQ_WB_SEND,
     RQ_WB_SEND_BUSY,
     RQ_WB_WRITE,
-    RQ_WB_RECHECK,
-    RQ_WB_RECHECK_WAIT,
-    RQ_WB_CANCEL_WRITE,
+    RQ_WB_CANCEL_RELEASE,  // pulled writeback cancelled, drop the pin
     RQ_WB_CANCEL_SEND,
     RQ_WB_CANCEL_BUSY,
     RQ_WB_COMP,

@@ -169,8 +169,8 @@ module sfx_in_req_entries
       want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
       want_filter_write[i] = (st == RQ_RD_MOVE) ||
                              (entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_RELEASE ||
-                                                    st == RQ_WB_WRITE || st == RQ_WB_CANCEL_WRITE));
-      want_filter_check[i] = st == RQ_WB_CHECK || st == RQ_WB_RECHECK;
+                                                    st == RQ_WB_WRITE || st == RQ_WB_CANCEL_RELEASE));
+      want_filter_check[i] = st == RQ_WB_CHECK;
       is_done[i] = st == RQ_DONE;
       cam_valid[i] = entry_q[i].in_cam;
       cam_has_next[i] = entry_q[i].has_next;
@@ -448,22 +448,21 @@ module sfx_in_req_entries
           end
         end
 
-        RQ_RD_ERR_RELEASE, RQ_WB_RELEASE, RQ_WB_WRITE, RQ_WB_CANCEL_WRITE: begin
+        RQ_RD_ERR_RELEASE, RQ_WB_RELEASE, RQ_WB_WRITE, RQ_WB_CANCEL_RELEASE: begin
           if (!entry_q[i].pinned ||
               (filter_accept && filter_is_write && filter_index == IN_INDEX_W'(i))) begin
             unique case (entry_q[i].state)
-              RQ_WB_CANCEL_WRITE: entry_d[i].state = RQ_WB_CANCEL_SEND;
-              RQ_RD_ERR_RELEASE:  entry_d[i].state = RQ_DONE;
-              default:            entry_d[i].state = RQ_WB_COMP;
+              RQ_WB_CANCEL_RELEASE: entry_d[i].state = RQ_WB_CANCEL_SEND;
+              RQ_RD_ERR_RELEASE:    entry_d[i].state = RQ_DONE;
+              default:              entry_d[i].state = RQ_WB_COMP;
             endcase
             entry_d[i].pinned = 1'b0;
           end
         end
 
-        RQ_WB_CHECK, RQ_WB_RECHECK: begin
+        RQ_WB_CHECK: begin
           if (filter_accept && !filter_is_write && filter_index == IN_INDEX_W'(i)) begin
-            entry_d[i].state = (entry_q[i].state == RQ_WB_CHECK) ? RQ_WB_CHECK_WAIT :
-                               RQ_WB_RECHECK_WAIT;
+            entry_d[i].state = RQ_WB_CHECK_WAIT;
           end
         end
 
@@ -498,7 +497,7 @@ module sfx_in_req_entries
 
         RQ_WB_PULL: begin
           if (!socket_usable[entry_q[i].socket]) begin
-            entry_d[i].state = RQ_WB_RECHECK;
+            entry_d[i].state = RQ_WB_CANCEL_RELEASE;
           end else if (req_link_rsp && link_rsp_ready &&
                        link_rsp_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
             entry_d[i].state = RQ_WB_DATA_WAIT;
@@ -513,22 +512,9 @@ module sfx_in_req_entries
               entry_d[i].state = RQ_WB_SEND;
             end
           end else if (link_cancel_ok && link_rsp_tag.index == IN_INDEX_W'(i)) begin
-            entry_d[i].state = RQ_WB_RECHECK;
+            entry_d[i].state = RQ_WB_CANCEL_RELEASE;
           end else if (!socket_usable[entry_q[i].socket]) begin
-            entry_d[i].state = RQ_WB_RECHECK;
-          end
-        end
-
-        RQ_WB_RECHECK_WAIT: begin
-          if (filter_rsp_mine && filter_rsp_index == IN_INDEX_W'(i)) begin
-            entry_d[i].state  = RQ_WB_CANCEL_WRITE;
-            entry_d[i].pinned = 1'b1;
-            if (filter_rsp_hit) begin
-              entry_d[i].way         = filter_rsp_way;
-              entry_d[i].check_entry = filter_rsp_entry;
-            end else begin
-              entry_d[i].check_entry.valid = 1'b0;
-            end
+            entry_d[i].state = RQ_WB_CANCEL_RELEASE;
           end
         end
 

@@ -359,6 +359,7 @@ module sfx_in_tracker
   logic                           filter_stall_ack_q;
   logic                           filter_stall_write_q;
   logic                           filter_stall;
+  logic                           filter_release;  // pin move or drop, no array access
 
   always_comb begin
     if (filter_stall_q) begin
@@ -372,6 +373,12 @@ module sfx_in_tracker
     filter_index = filter_is_write ? write_sel[IN_INDEX_W-1:0] : check_sel[IN_INDEX_W-1:0];
     filter_entry_sel = entry_q[filter_index];
   end
+
+  // A stale or cancelled writeback drops its pin without writing, because the
+  // entry it read may have been rewritten by a foreign snoop since.
+  assign filter_release = filter_entry_sel.state == RQ_RD_MOVE ||
+                          filter_entry_sel.state == RQ_WB_RELEASE ||
+                          filter_entry_sel.state == RQ_WB_CANCEL_RELEASE;
 
   // values written by the request entries
   always_comb begin
@@ -408,10 +415,10 @@ module sfx_in_tracker
       // an unpinned request entry moves to the CompAck table without a filter access
       filter.req_valid = !(filter_is_write && filter_entry_sel.state == RQ_RD_MOVE &&
                            !filter_entry_sel.pinned);
-      filter.req_op = !filter_is_write ? FOP_CHECK :
-                      (filter_entry_sel.state == RQ_RD_MOVE) ? FOP_MOVE : FOP_WRITE;
+      filter.req_op = !filter_is_write ? FOP_CHECK : filter_release ? FOP_MOVE : FOP_WRITE;
       if (filter.req_op == FOP_MOVE) begin
-        filter.req_pin_to = PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index);
+        filter.req_pin_to = (filter_entry_sel.state == RQ_RD_MOVE) ?
+                            PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index) : PIN_RELEASE;
       end
     end else if (ack_write_valid) begin
       filter.req_valid = 1'b1;

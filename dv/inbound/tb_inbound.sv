@@ -408,7 +408,11 @@ module tb_inbound;
     if (!valid) return;
     filter_accepts++;
     unique case (op)
-      FOP_LOOKUP, FOP_CHECK: r = filter_access(op, addr, int'(pin));
+      FOP_LOOKUP, FOP_CHECK: begin
+        // the filter drops a lookup into a slot that is still pinned, without a response
+        if (pin_valid[pin]) fail($sformatf("filter lookup into pin %0d that is still held", pin));
+        r = filter_access(op, addr, int'(pin));
+      end
       FOP_WRITE: begin
         if (!pin_valid[pin]) fail($sformatf("filter write with pin %0d not held", pin));
         else if (pin_way[pin] != int'(way) || pin_set[pin] != int'(addr[FILTER_SET_W-1:0]))
@@ -417,6 +421,10 @@ module tb_inbound;
       end
       FOP_MOVE: begin
         if (!pin_valid[pin]) fail($sformatf("filter move of pin %0d not held", pin));
+        if (pin_to == sfx_in_pkg::PIN_RELEASE) begin
+          pin_valid[pin] = 1'b0;
+          return;
+        end
         pin_valid[pin_to] = pin_valid[pin];
         pin_set[pin_to] = pin_set[pin];
         pin_way[pin_to] = pin_way[pin];
