@@ -30,10 +30,13 @@ rtl/sfx_filter_select.sv
 rtl/sfx_in_ack_table.sv
 rtl/sfx_in_alloc.sv
 rtl/sfx_in_data.sv
+rtl/sfx_in_decode.sv
 rtl/sfx_in_fifo.sv
+rtl/sfx_in_filter_port.sv
 rtl/sfx_in_home_ack.sv
 rtl/sfx_in_req_entries.sv
 rtl/sfx_in_rsnp.sv
+rtl/sfx_in_send.sv
 rtl/sfx_in_tracker.sv
 rtl/sfx_link.sv
 rtl/sfx_link_crc16.sv

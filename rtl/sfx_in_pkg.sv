@@ -32,6 +32,14 @@ package sfx_in_pkg;
     line_addr_t addr;
   } in_fab_job_t;
 
+  // filter write of a CompAck table entry
+  typedef struct packed {
+    line_addr_t addr;
+    logic [FILTER_WAY_W-1:0] way;
+    filter_entry_t entry;
+    logic [PIN_W-1:0] pin;
+  } in_filter_write_t;
+
   localparam int STATE_W = 6;
 
   // FOP_MOVE destination that drops the pin without an array access

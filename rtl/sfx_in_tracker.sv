@@ -137,12 +137,6 @@ module sfx_in_tracker
   logic                                rsnp_answer_valid;
   logic                                rsnp_answer_ok;
   logic                                rsnp_data_ok;
-  logic                                rsnp_rsp_valid;
-  logic                                rsnp_rsp_ready;
-  link_msg_t                           rsnp_rsp;
-  logic                                rsnp_job_valid;
-  logic                                rsnp_job_ready;
-  in_link_job_t                        rsnp_job;
 
   // data path
   logic                                link_write_valid;
@@ -152,17 +146,69 @@ module sfx_in_tracker
   fab_dat_t                            fab_write;
   logic                                fab_write_ok;
   logic                                fab_write_pop;
-  logic                                link_job_valid;
-  logic                                link_job_ready;
-  in_link_job_t                        link_job;
   logic                                link_done_valid;
   in_buffer_e                          link_done_buffer;
   logic             [  IN_INDEX_W-1:0] link_done_index;
-  logic                                fab_job_valid;
-  logic                                fab_job_ready;
-  in_fab_job_t                         fab_job;
   logic                                fab_done_valid;
   logic             [  IN_INDEX_W-1:0] fab_done_index;
+
+  // message decode
+  logic                                link_write_snoop;
+  tag_t                                link_write_tag;
+  logic                                fab_write_mine;
+  logic                                fab_write_unmatched;
+  tag_t                                fab_write_tag;
+  logic                                link_cancel_ok;
+  tag_t                                link_rsp_tag;
+  logic                                fab_rsp_mine;
+  tag_t                                fab_rsp_tag;
+  logic                                done_ok;
+  logic             [  IN_INDEX_W-1:0] done_index;
+
+  // outputs of the request entries
+  logic                                req_link_rsp;
+  logic                                send_accept;
+  logic                                send_usable;
+
+  // filter port
+  logic                                filter_accept;
+  logic                                filter_is_write;
+  logic             [  IN_INDEX_W-1:0] filter_index;
+  logic                                filter_stall;
+  logic                                filter_rsp_mine;
+  logic             [  IN_INDEX_W-1:0] filter_rsp_index;
+
+  // streams between the parts
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) rsnp_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(in_link_job_t)
+  ) rsnp_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(in_link_job_t)
+  ) link_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(in_fab_job_t)
+  ) fab_job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(in_filter_write_t)
+  ) ack_write (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   sfx_in_alloc u_alloc (
       .clk              (clk),
@@ -274,12 +320,12 @@ module sfx_in_tracker
       .data             (fab_write),
       .data_ok          (rsnp_data_ok),
       .data_pop         (fab_write_pop),
-      .rsp_valid        (rsnp_rsp_valid),
-      .rsp_ready        (rsnp_rsp_ready),
-      .rsp              (rsnp_rsp),
-      .job_valid        (rsnp_job_valid),
-      .job_ready        (rsnp_job_ready),
-      .job              (rsnp_job),
+      .rsp_valid        (rsnp_rsp.valid),
+      .rsp_ready        (rsnp_rsp.ready),
+      .rsp              (rsnp_rsp.data),
+      .job_valid        (rsnp_job.valid),
+      .job_ready        (rsnp_job.ready),
+      .job              (rsnp_job.data),
       .job_done_valid   (link_done_valid && link_done_buffer == BUF_SNP),
       .job_done_index   (link_done_index)
   );
@@ -296,16 +342,16 @@ module sfx_in_tracker
       .fab_write       (fab_write),
       .fab_write_ok    (fab_write_ok),
       .fab_write_pop   (fab_write_pop),
-      .link_job_valid  (link_job_valid),
-      .link_job_ready  (link_job_ready),
-      .link_job        (link_job),
+      .link_job_valid  (link_job.valid),
+      .link_job_ready  (link_job.ready),
+      .link_job        (link_job.data),
       .link_done_valid (link_done_valid),
       .link_done_buffer(link_done_buffer),
       .link_done_index (link_done_index),
       .link_dat        (link_dat),
-      .fab_job_valid   (fab_job_valid),
-      .fab_job_ready   (fab_job_ready),
-      .fab_job         (fab_job),
+      .fab_job_valid   (fab_job.valid),
+      .fab_job_ready   (fab_job.ready),
+      .fab_job         (fab_job.data),
       .fab_done_valid  (fab_done_valid),
       .fab_done_index  (fab_done_index),
       .fab_dat_out     (fab_dat_out)
@@ -342,315 +388,95 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // FILTER PORT
   // ---------------------------------------------------------------------------
-  logic                           ack_filter_priority_q;
-  logic                           req_filter_op;  // a request entry drives the port
-  logic          [IN_INDEX_W-1:0] filter_index;
-  logic                           filter_is_write;
-  logic                           filter_accept;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t                     filter_entry_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
-  filter_entry_t                  write_value;
+  assign ack_write.valid      = ack_write_valid;
+  assign ack_write.data.addr  = ack_write_addr;
+  assign ack_write.data.way   = ack_write_way;
+  assign ack_write.data.entry = ack_write_entry;
+  assign ack_write.data.pin   = ack_write_pin;
+  assign ack_write_ready      = ack_write.ready;
 
-  // A request that the filter did not take is offered again unchanged, so
-  // the source and the write or check choice of a stalled cycle are kept.
-  logic                           filter_stall_q;
-  logic                           filter_stall_ack_q;
-  logic                           filter_stall_write_q;
-  logic                           filter_stall;
-  logic                           filter_release;  // pin move or drop, no array access
-
-  always_comb begin
-    if (filter_stall_q) begin
-      req_filter_op   = !filter_stall_ack_q;
-      filter_is_write = filter_stall_write_q;
-    end else begin
-      req_filter_op = (write_sel[IN_INDEX_W] || check_sel[IN_INDEX_W]) &&
-                      !(ack_write_valid && ack_filter_priority_q);
-      filter_is_write = write_sel[IN_INDEX_W];
-    end
-    filter_index = filter_is_write ? write_sel[IN_INDEX_W-1:0] : check_sel[IN_INDEX_W-1:0];
-    filter_entry_sel = entry_q[filter_index];
-  end
-
-  // A stale or cancelled writeback drops its pin without writing, because the
-  // entry it read may have been rewritten by a foreign snoop since.
-  assign filter_release = filter_entry_sel.state == RQ_RD_MOVE ||
-                          filter_entry_sel.state == RQ_WB_RELEASE ||
-                          filter_entry_sel.state == RQ_WB_CANCEL_RELEASE;
-
-  // values written by the request entries
-  always_comb begin
-    write_value = filter_entry_sel.check_entry;
-    write_value.tag = filter_entry_sel.addr[LINE_W-1:FILTER_SET_W];
-    unique case (filter_entry_sel.state)
-      RQ_WB_WRITE: begin
-        write_value.presence    = filter_entry_sel.check_entry.presence &
-                                  ~(presence_t'(1) << filter_entry_sel.remote);
-        write_value.valid = |write_value.presence;
-        write_value.owner_valid = 1'b0;
-        write_value.nru = 1'b1;
-      end
-      RQ_RD_ERR_RELEASE: begin
-        write_value.presence    = filter_entry_sel.presence;
-        write_value.valid       = |filter_entry_sel.presence;
-        write_value.owner_valid = filter_entry_sel.owner_valid;
-        write_value.owner       = filter_entry_sel.owner;
-        write_value.nru         = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    filter.req_valid  = 1'b0;
-    filter.req_op     = FOP_CHECK;
-    filter.req_addr   = filter_entry_sel.addr;
-    filter.req_way    = filter_entry_sel.way;
-    filter.req_entry  = write_value;
-    filter.req_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(filter_index);
-    filter.req_pin_to = '0;
-    if (req_filter_op) begin
-      // an unpinned request entry moves to the CompAck table without a filter access
-      filter.req_valid = !(filter_is_write && filter_entry_sel.state == RQ_RD_MOVE &&
-                           !filter_entry_sel.pinned);
-      filter.req_op = !filter_is_write ? FOP_CHECK : filter_release ? FOP_MOVE : FOP_WRITE;
-      if (filter.req_op == FOP_MOVE) begin
-        filter.req_pin_to = (filter_entry_sel.state == RQ_RD_MOVE) ?
-                            PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index) : PIN_RELEASE;
-      end
-    end else if (ack_write_valid) begin
-      filter.req_valid = 1'b1;
-      filter.req_op    = FOP_WRITE;
-      filter.req_addr  = ack_write_addr;
-      filter.req_way   = ack_write_way;
-      filter.req_entry = ack_write_entry;
-      filter.req_pin   = ack_write_pin;
-    end
-  end
-
-  assign filter_accept   = req_filter_op && (!filter.req_valid || filter.req_ready);
-  assign ack_write_ready = !req_filter_op && filter.req_ready;
-  assign filter_stall    = filter.req_valid && !filter.req_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ack_filter_priority_q <= 1'b0;
-      filter_stall_q        <= 1'b0;
-      filter_stall_ack_q    <= 1'b0;
-      filter_stall_write_q  <= 1'b0;
-    end else begin
-      if (filter.req_valid && filter.req_ready) begin
-        ack_filter_priority_q <= req_filter_op;
-      end
-      filter_stall_q       <= filter_stall;
-      filter_stall_ack_q   <= !req_filter_op;
-      filter_stall_write_q <= filter_is_write;
-    end
-  end
-
-  assign move_valid     = filter_accept && filter_is_write && filter_entry_sel.state == RQ_RD_MOVE;
-  assign move_req_index = filter_index;
-  assign move_ack_index = filter_entry_sel.ack_index;
-
-  logic                  filter_rsp_mine;
-  logic [IN_INDEX_W-1:0] filter_rsp_index;
-
-  assign filter_rsp_mine  = filter.rsp_valid && filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
-  assign filter_rsp_index = IN_INDEX_W'(filter.rsp_pin - PIN_W'(PIN_IN_BASE));
+  sfx_in_filter_port u_filter_port (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .entry_q         (entry_q),
+      .write_sel       (write_sel),
+      .check_sel       (check_sel),
+      .filter_accept   (filter_accept),
+      .filter_is_write (filter_is_write),
+      .filter_index    (filter_index),
+      .filter_stall    (filter_stall),
+      .filter_rsp_mine (filter_rsp_mine),
+      .filter_rsp_index(filter_rsp_index),
+      .move_valid      (move_valid),
+      .move_req_index  (move_req_index),
+      .move_ack_index  (move_ack_index),
+      .ack_write       (ack_write),
+      .filter          (filter)
+  );
 
   // ---------------------------------------------------------------------------
-  // FABRIC REQUESTS
+  // OUTPUT MESSAGES AND DATA JOBS
   // ---------------------------------------------------------------------------
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t fab_req_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign fab_req_entry = entry_q[fab_req_sel[IN_INDEX_W-1:0]];
-
-  always_comb begin
-    fab_req_out.valid = fab_req_sel[IN_INDEX_W];
-    fab_req_out.data.op         = fab_req_entry.wb ? FREQ_WB :
-                                  fab_req_entry.own ? FREQ_RD_OWN : FREQ_RD_SHARED;
-    fab_req_out.data.addr = fab_req_entry.addr;
-    fab_req_out.data.src = NODE_BRIDGE;
-    fab_req_out.data.txn = '{space: TAG_IN, index: fab_req_sel[IN_INDEX_W-1:0]};
-    fab_req_out.data.self_snoop = !fab_req_entry.wb;
-  end
-
-  // ---------------------------------------------------------------------------
-  // LINK RESPONSES
-  // ---------------------------------------------------------------------------
-  logic       rsnp_link_priority_q;
-  logic       req_link_rsp;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t link_rsp_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  link_msg_t  req_link_msg;
-
-  assign link_rsp_entry = entry_q[link_rsp_sel[IN_INDEX_W-1:0]];
-  assign req_link_rsp   = link_rsp_sel[IN_INDEX_W] && !(rsnp_rsp_valid && rsnp_link_priority_q);
-
-  always_comb begin
-    req_link_msg.socket  = link_rsp_entry.socket;
-    req_link_msg.vc      = VC_RSP;
-    req_link_msg.addr    = link_rsp_entry.addr;
-    req_link_msg.src_tag = '{space: TAG_IN, index: link_rsp_sel[IN_INDEX_W-1:0]};
-    req_link_msg.dst_tag = link_rsp_entry.src_tag;
-    req_link_msg.state   = '0;
-    req_link_msg.poison  = 1'b0;
-    unique case (link_rsp_entry.state)
-      RQ_WB_PULL: req_link_msg.op = OP_W'(LRSP_WB_PULL);
-      RQ_WB_COMP: req_link_msg.op = OP_W'(LRSP_WB_COMP);
-      default:    req_link_msg.op = OP_W'(LRSP_ERR_COMP);
-    endcase
-  end
-
-  assign link_rsp.valid = req_link_rsp || rsnp_rsp_valid;
-  assign link_rsp.data  = req_link_rsp ? req_link_msg : rsnp_rsp;
-  assign rsnp_rsp_ready = !req_link_rsp && link_rsp.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsnp_link_priority_q <= 1'b0;
-    end else if (link_rsp.valid) begin
-      // a stalled message keeps the port, a taken one passes the turn
-      rsnp_link_priority_q <= req_link_rsp ? link_rsp.ready : !link_rsp.ready;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // DATA JOBS
-  // ---------------------------------------------------------------------------
-  logic       rsnp_job_priority_q;
-  logic       req_link_job;
-  logic       send_usable;
-  logic       send_accept;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t fab_job_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign send_usable = socket_usable[send_entry.socket];
-  assign req_link_job = send_sel[IN_INDEX_W] && send_usable && ack_alloc_ready &&
-                        !(rsnp_job_valid && rsnp_job_priority_q);
-
-  always_comb begin
-    link_job_valid = req_link_job || rsnp_job_valid;
-    link_job       = rsnp_job;
-    if (req_link_job) begin
-      link_job.buffer = BUF_REQ;
-      link_job.index  = send_sel[IN_INDEX_W-1:0];
-      link_job.socket = send_entry.socket;
-      link_job.tag    = send_entry.src_tag;
-      link_job.meta   = send_entry.grant;
-    end
-  end
-
-  assign rsnp_job_ready = !req_link_job && link_job_ready;
-
-  // An entry whose requester cannot be reached still passes through the
-  // CompAck table, which acknowledges the home without waiting.
-  assign send_accept       = send_sel[IN_INDEX_W] && ack_alloc_ready &&
-                             (send_usable ? (req_link_job && link_job_ready) : 1'b1);
-  assign ack_alloc_valid = send_accept;
-  assign ack_alloc_link_ok = send_usable;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsnp_job_priority_q <= 1'b0;
-    end else if (link_job_valid) begin
-      rsnp_job_priority_q <= req_link_job ? link_job_ready : !link_job_ready;
-    end
-  end
-
-  assign fab_job_entry = entry_q[fab_job_sel[IN_INDEX_W-1:0]];
-
-  always_comb begin
-    fab_job_valid    = fab_job_sel[IN_INDEX_W];
-    fab_job.index    = fab_job_sel[IN_INDEX_W-1:0];
-    fab_job.addr     = fab_job_entry.addr;
-    fab_job.poison   = 1'b0;
-    fab_job.state    = '0;
-    fab_job.dst      = fab_job_entry.home_node;
-    fab_job.tag      = HOME_TAG_W'({TAG_IN, ENTRY_W'(fab_job_sel[IN_INDEX_W-1:0])});
-    fab_job.home_tag = HOME_TAG_W'({TAG_IN, ENTRY_W'(fab_job_sel[IN_INDEX_W-1:0])});
-    unique case (fab_job_entry.state)
-      RQ_RD_FWD: begin
-        fab_job.op       = FDAT_SNP_DATA;
-        fab_job.dst      = fab_job_entry.snoop_home;
-        fab_job.tag      = fab_job_entry.snoop_home_tag;
-        fab_job.home_tag = fab_job_entry.snoop_home_tag;
-        fab_job.state    = fab_job_entry.snoop_state;
-      end
-      RQ_WB_SEND: fab_job.op = FDAT_WB_DATA;
-      default:    fab_job.op = FDAT_WB_CANCEL;
-    endcase
-  end
+  sfx_in_send u_send (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .entry_q          (entry_q),
+      .socket_usable    (socket_usable),
+      .fab_req_sel      (fab_req_sel),
+      .link_rsp_sel     (link_rsp_sel),
+      .send_sel         (send_sel),
+      .fab_job_sel      (fab_job_sel),
+      .fab_req_out      (fab_req_out),
+      .rsnp_rsp         (rsnp_rsp),
+      .link_rsp         (link_rsp),
+      .req_link_rsp     (req_link_rsp),
+      .rsnp_job         (rsnp_job),
+      .link_job         (link_job),
+      .fab_job          (fab_job),
+      .ack_alloc_ready  (ack_alloc_ready),
+      .ack_alloc_valid  (ack_alloc_valid),
+      .ack_alloc_link_ok(ack_alloc_link_ok),
+      .send_accept      (send_accept),
+      .send_usable      (send_usable)
+  );
 
   // ---------------------------------------------------------------------------
   // INBOUND MESSAGE DECODE
   // ---------------------------------------------------------------------------
-  tag_t                        link_write_tag;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t                  link_write_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                        link_write_snoop;  // self-snoop data, not writeback data
-  tag_t                        fab_write_tag;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t                  fab_write_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                        fab_write_mine;
-  tag_t                        link_rsp_tag;
-  logic                        link_cancel_ok;
-  tag_t                        fab_rsp_tag;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t                  fab_rsp_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                        fab_rsp_mine;
-  logic       [IN_INDEX_W-1:0] done_index;
-  logic                        done_ok;
-
-  assign link_write_tag = link_write.tag;
-  assign link_write_entry = entry_q[link_write_tag.index];
-  assign link_write_snoop = link_write.meta != DMETA_WB_DATA;
-  assign link_write_ok    = link_write_valid && link_write_tag.space == TAG_IN &&
-                            ((link_write_snoop && link_write_entry.state == RQ_RD_WAIT &&
-                              !link_write_entry.done_seen) ||
-                             (!link_write_snoop && link_write_entry.state == RQ_WB_DATA_WAIT));
-
-  assign fab_write_tag = tag_t'(fab_write.tag);
-  assign fab_write_entry = entry_q[fab_write_tag.index];
-  assign fab_write_mine  = fab_write_valid && fab_write_tag.space == TAG_IN &&
-                           fab_write.op == FDAT_DATA && fab_write_entry.state == RQ_RD_WAIT &&
-                           !fab_write_entry.data_seen;
-  assign fab_write_ok = fab_write_mine || rsnp_data_ok;
-
-  assign link_rsp_in.ready = 1'b1;
-  assign link_rsp_tag = link_rsp_in.data.dst_tag;
-  assign ack_in_valid = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_COMP_ACK);
-  assign link_cancel_ok    = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_WB_CANCEL) &&
-                             link_rsp_tag.space == TAG_IN &&
-                             entry_q[link_rsp_tag.index].state == RQ_WB_DATA_WAIT;
-
-  assign fab_rsp_in.ready = 1'b1;
-  assign fab_rsp_entry = entry_q[fab_rsp_tag.index];
-  assign fab_rsp_tag = tag_t'(fab_rsp_in.data.tag);
-  assign rsnp_answer_valid = fab_rsp_in.valid;
-  assign fab_rsp_mine      = fab_rsp_in.valid && fab_rsp_tag.space == TAG_IN &&
-                             ((fab_rsp_in.data.op == FRSP_WB_GO && fab_rsp_entry.state == RQ_WB_GO_WAIT) ||
-                              (fab_rsp_in.data.op == FRSP_ERR_COMP &&
-                               (fab_rsp_entry.state == RQ_RD_WAIT || fab_rsp_entry.state == RQ_WB_GO_WAIT)));
-
-  assign self_snoop_done.ready = 1'b1;
-  assign done_index = self_snoop_done.data.index;
-  assign done_ok    = self_snoop_done.valid && entry_q[done_index].state == RQ_RD_WAIT &&
-                      !entry_q[done_index].done_seen;
+  sfx_in_decode u_decode (
+      .isolated           (cfg.isolated),
+      .entry_q            (entry_q),
+      .link_write_valid   (link_write_valid),
+      .link_write         (link_write),
+      .link_write_ok      (link_write_ok),
+      .link_write_snoop   (link_write_snoop),
+      .link_write_tag     (link_write_tag),
+      .fab_write_valid    (fab_write_valid),
+      .fab_write          (fab_write),
+      .fab_write_pop      (fab_write_pop),
+      .rsnp_data_ok       (rsnp_data_ok),
+      .fab_write_mine     (fab_write_mine),
+      .fab_write_ok       (fab_write_ok),
+      .fab_write_unmatched(fab_write_unmatched),
+      .fab_write_tag      (fab_write_tag),
+      .link_rsp_in        (link_rsp_in),
+      .ack_in_ok          (ack_in_ok),
+      .ack_in_valid       (ack_in_valid),
+      .link_cancel_ok     (link_cancel_ok),
+      .link_rsp_tag       (link_rsp_tag),
+      .fab_rsp_in         (fab_rsp_in),
+      .rsnp_answer_ok     (rsnp_answer_ok),
+      .rsnp_answer_valid  (rsnp_answer_valid),
+      .fab_rsp_mine       (fab_rsp_mine),
+      .fab_rsp_tag        (fab_rsp_tag),
+      .self_snoop_done    (self_snoop_done),
+      .done_ok            (done_ok),
+      .done_index         (done_index),
+      .alloc_valid        (alloc_valid),
+      .alloc_not_home     (alloc_not_home),
+      .alloc_addr         (alloc_msg.addr),
+      .err                (err)
+  );
 
   // ---------------------------------------------------------------------------
   // REQUEST ENTRIES
@@ -705,7 +531,7 @@ module sfx_in_tracker
       .req_link_rsp       (req_link_rsp),
       .link_rsp_ready     (link_rsp.ready),
       .fab_req_ready      (fab_req_out.ready),
-      .fab_job_ready      (fab_job_ready),
+      .fab_job_ready      (fab_job.ready),
       .fab_done_valid     (fab_done_valid),
       .fab_done_index     (fab_done_index),
       .send_accept        (send_accept),
@@ -717,7 +543,7 @@ module sfx_in_tracker
       .move_valid         (move_valid),
       .move_req_index     (move_req_index),
       .filter_accept      (filter_accept),
-      .filter_stall       (filter_stall && req_filter_op),
+      .filter_stall       (filter_stall),
       .filter_is_write    (filter_is_write),
       .filter_index       (filter_index),
       .filter_rsp_mine    (filter_rsp_mine),
@@ -778,10 +604,6 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // HOME COMPACKS
   // ---------------------------------------------------------------------------
-  logic fab_write_unmatched;
-
-  assign fab_write_unmatched = fab_write_valid && fab_write_pop && !fab_write_ok;
-
   sfx_in_home_ack u_home_ack (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -793,36 +615,5 @@ module sfx_in_tracker
       .ack_rsp      (ack_rsp),
       .fab_rsp_out  (fab_rsp_out)
   );
-
-  // ---------------------------------------------------------------------------
-  // ERRORS
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    err        = '0;
-    err.source = SRC_IN_TRACKER;
-    if (alloc_valid && alloc_not_home) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NOT_HOME;
-      err.addr  = alloc_msg.addr;
-    end else if (link_write_valid && !link_write_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-    end else if (link_rsp_in.valid && !ack_in_ok && !link_cancel_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = link_rsp_in.data.addr;
-    end else if (fab_rsp_in.valid && !fab_rsp_mine && !rsnp_answer_ok && !cfg.isolated) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = fab_rsp_in.data.addr;
-    end else if (fab_write_unmatched && !cfg.isolated) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = fab_write.addr;
-    end else if (self_snoop_done.valid && !done_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-    end
-  end
 
 endmodule

@@ -16,6 +16,9 @@ rtl/sfx_in_ack_table.sv
 rtl/sfx_in_alloc.sv
 rtl/sfx_in_req_entries.sv
 rtl/sfx_in_home_ack.sv
+rtl/sfx_in_decode.sv
+rtl/sfx_in_filter_port.sv
+rtl/sfx_in_send.sv
 rtl/sfx_in_tracker.sv
 rtl/sfx_export_data.sv
 rtl/sfx_export_evict.sv

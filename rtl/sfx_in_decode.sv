@@ -1,0 +1,137 @@
+// Inbound tracker message decode: arriving data and responses matched to request entries.
+module sfx_in_decode
+  import sfx_pkg::*;
+  import sfx_in_pkg::*;
+(
+    input logic       isolated,
+    input req_entry_t entry_q [IN_ENTRIES],
+
+    // LINK DATA
+    input  logic      link_write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  link_dat_t link_write,        // header only
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      link_write_ok,
+    output logic      link_write_snoop,  // self-snoop data, not writeback data
+    output tag_t      link_write_tag,
+
+    // FABRIC DATA
+    input  logic     fab_write_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fab_dat_t fab_write,            // header only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     fab_write_pop,
+    input  logic     rsnp_data_ok,
+    output logic     fab_write_mine,
+    output logic     fab_write_ok,
+    output logic     fab_write_unmatched,
+    output tag_t     fab_write_tag,
+
+    // LINK RESPONSES
+           sfx_stream_if.dst link_rsp_in,
+    input  logic             ack_in_ok,
+    output logic             ack_in_valid,
+    output logic             link_cancel_ok,
+    output tag_t             link_rsp_tag,
+
+    // FABRIC RESPONSES
+           sfx_stream_if.dst fab_rsp_in,
+    input  logic             rsnp_answer_ok,
+    output logic             rsnp_answer_valid,
+    output logic             fab_rsp_mine,
+    output tag_t             fab_rsp_tag,
+
+    // SELF-SNOOP RESULTS
+           sfx_stream_if.dst                  self_snoop_done,
+    output logic                              done_ok,
+    output logic             [IN_INDEX_W-1:0] done_index,
+
+    // ALLOCATION OF A LINE NOT HOMED HERE
+    input  logic       alloc_valid,
+    input  logic       alloc_not_home,
+    input  line_addr_t alloc_addr,
+    output err_event_t err
+);
+
+  // selected entries are read field by field, so some bits stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_entry_t link_write_entry;
+  req_entry_t fab_write_entry;
+  req_entry_t fab_rsp_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // DATA
+  // ---------------------------------------------------------------------------
+  assign link_write_tag = link_write.tag;
+  assign link_write_entry = entry_q[link_write_tag.index];
+  assign link_write_snoop = link_write.meta != DMETA_WB_DATA;
+  assign link_write_ok    = link_write_valid && link_write_tag.space == TAG_IN &&
+                            ((link_write_snoop && link_write_entry.state == RQ_RD_WAIT &&
+                              !link_write_entry.done_seen) ||
+                             (!link_write_snoop && link_write_entry.state == RQ_WB_DATA_WAIT));
+
+  assign fab_write_tag = tag_t'(fab_write.tag);
+  assign fab_write_entry = entry_q[fab_write_tag.index];
+  assign fab_write_mine  = fab_write_valid && fab_write_tag.space == TAG_IN &&
+                           fab_write.op == FDAT_DATA && fab_write_entry.state == RQ_RD_WAIT &&
+                           !fab_write_entry.data_seen;
+  assign fab_write_ok = fab_write_mine || rsnp_data_ok;
+  assign fab_write_unmatched = fab_write_valid && fab_write_pop && !fab_write_ok;
+
+  // ---------------------------------------------------------------------------
+  // RESPONSES
+  // ---------------------------------------------------------------------------
+  assign link_rsp_in.ready = 1'b1;
+  assign link_rsp_tag = link_rsp_in.data.dst_tag;
+  assign ack_in_valid = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_COMP_ACK);
+  assign link_cancel_ok    = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_WB_CANCEL) &&
+                             link_rsp_tag.space == TAG_IN &&
+                             entry_q[link_rsp_tag.index].state == RQ_WB_DATA_WAIT;
+
+  assign fab_rsp_in.ready = 1'b1;
+  assign fab_rsp_entry = entry_q[fab_rsp_tag.index];
+  assign fab_rsp_tag = tag_t'(fab_rsp_in.data.tag);
+  assign rsnp_answer_valid = fab_rsp_in.valid;
+  assign fab_rsp_mine      = fab_rsp_in.valid && fab_rsp_tag.space == TAG_IN &&
+                             ((fab_rsp_in.data.op == FRSP_WB_GO && fab_rsp_entry.state == RQ_WB_GO_WAIT) ||
+                              (fab_rsp_in.data.op == FRSP_ERR_COMP &&
+                               (fab_rsp_entry.state == RQ_RD_WAIT || fab_rsp_entry.state == RQ_WB_GO_WAIT)));
+
+  assign self_snoop_done.ready = 1'b1;
+  assign done_index = self_snoop_done.data.index;
+  assign done_ok    = self_snoop_done.valid && entry_q[done_index].state == RQ_RD_WAIT &&
+                      !entry_q[done_index].done_seen;
+
+  // ---------------------------------------------------------------------------
+  // ERRORS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    err        = '0;
+    err.source = SRC_IN_TRACKER;
+    if (alloc_valid && alloc_not_home) begin
+      err.valid = 1'b1;
+      err.code  = ERR_NOT_HOME;
+      err.addr  = alloc_addr;
+    end else if (link_write_valid && !link_write_ok) begin
+      err.valid = 1'b1;
+      err.code  = ERR_NO_ENTRY;
+    end else if (link_rsp_in.valid && !ack_in_ok && !link_cancel_ok) begin
+      err.valid = 1'b1;
+      err.code  = ERR_NO_ENTRY;
+      err.addr  = link_rsp_in.data.addr;
+    end else if (fab_rsp_in.valid && !fab_rsp_mine && !rsnp_answer_ok && !isolated) begin
+      err.valid = 1'b1;
+      err.code  = ERR_NO_ENTRY;
+      err.addr  = fab_rsp_in.data.addr;
+    end else if (fab_write_unmatched && !isolated) begin
+      err.valid = 1'b1;
+      err.code  = ERR_NO_ENTRY;
+      err.addr  = fab_write.addr;
+    end else if (self_snoop_done.valid && !done_ok) begin
+      err.valid = 1'b1;
+      err.code  = ERR_NO_ENTRY;
+    end
+  end
+
+endmodule

@@ -1,0 +1,154 @@
+// Inbound tracker filter client: entry checks, writes and pin moves beside CompAck writes.
+module sfx_in_filter_port
+  import sfx_pkg::*;
+  import sfx_in_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // REQUEST ENTRIES
+    input req_entry_t entry_q[IN_ENTRIES],
+    input logic [IN_INDEX_W:0] write_sel,
+    input logic [IN_INDEX_W:0] check_sel,
+    output logic filter_accept,
+    output logic filter_is_write,  // write, move or release
+    output logic [IN_INDEX_W-1:0] filter_index,
+    output logic filter_stall,  // a request entry waits on the filter
+    output logic filter_rsp_mine,
+    output logic [IN_INDEX_W-1:0] filter_rsp_index,
+
+    // MOVES INTO THE COMPACK TABLE
+    output logic                   move_valid,
+    output logic [ IN_INDEX_W-1:0] move_req_index,
+    output logic [ACK_INDEX_W-1:0] move_ack_index,
+
+    // COMPACK TABLE WRITES
+    sfx_stream_if.dst ack_write,
+
+    sfx_filter_if.client filter
+);
+
+  // A request that the filter did not take is offered again unchanged, so
+  // the source and the write or check choice of a stalled cycle are kept.
+  logic             ack_filter_priority_q;
+  logic             req_filter_op;  // a request entry drives the port
+  logic             filter_stall_q;
+  logic             filter_stall_ack_q;
+  logic             filter_stall_write_q;
+  logic             port_stall;
+  logic             filter_release;  // pin move or drop, no array access
+  // a selected entry is read field by field, so some bits stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_entry_t       filter_entry_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  filter_entry_t    write_value;
+  in_filter_write_t ack_write_request;
+
+  always_comb begin
+    if (filter_stall_q) begin
+      req_filter_op   = !filter_stall_ack_q;
+      filter_is_write = filter_stall_write_q;
+    end else begin
+      req_filter_op = (write_sel[IN_INDEX_W] || check_sel[IN_INDEX_W]) &&
+                      !(ack_write.valid && ack_filter_priority_q);
+      filter_is_write = write_sel[IN_INDEX_W];
+    end
+    filter_index = filter_is_write ? write_sel[IN_INDEX_W-1:0] : check_sel[IN_INDEX_W-1:0];
+    filter_entry_sel = entry_q[filter_index];
+  end
+
+  // A stale or cancelled writeback drops its pin without writing, because the
+  // entry it read may have been rewritten by a foreign snoop since.
+  assign filter_release = filter_entry_sel.state == RQ_RD_MOVE ||
+                          filter_entry_sel.state == RQ_WB_RELEASE ||
+                          filter_entry_sel.state == RQ_WB_CANCEL_RELEASE;
+
+  // ---------------------------------------------------------------------------
+  // WRITE VALUES
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    write_value = filter_entry_sel.check_entry;
+    write_value.tag = filter_entry_sel.addr[LINE_W-1:FILTER_SET_W];
+    unique case (filter_entry_sel.state)
+      RQ_WB_WRITE: begin
+        write_value.presence    = filter_entry_sel.check_entry.presence &
+                                  ~(presence_t'(1) << filter_entry_sel.remote);
+        write_value.valid = |write_value.presence;
+        write_value.owner_valid = 1'b0;
+        write_value.nru = 1'b1;
+      end
+      RQ_RD_ERR_RELEASE: begin
+        write_value.presence    = filter_entry_sel.presence;
+        write_value.valid       = |filter_entry_sel.presence;
+        write_value.owner_valid = filter_entry_sel.owner_valid;
+        write_value.owner       = filter_entry_sel.owner;
+        write_value.nru         = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // PORT
+  // ---------------------------------------------------------------------------
+  assign ack_write_request = ack_write.data;
+
+  always_comb begin
+    filter.req_valid  = 1'b0;
+    filter.req_op     = FOP_CHECK;
+    filter.req_addr   = filter_entry_sel.addr;
+    filter.req_way    = filter_entry_sel.way;
+    filter.req_entry  = write_value;
+    filter.req_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(filter_index);
+    filter.req_pin_to = '0;
+    if (req_filter_op) begin
+      // an unpinned request entry moves to the CompAck table without a filter access
+      filter.req_valid = !(filter_is_write && filter_entry_sel.state == RQ_RD_MOVE &&
+                           !filter_entry_sel.pinned);
+      filter.req_op = !filter_is_write ? FOP_CHECK : filter_release ? FOP_MOVE : FOP_WRITE;
+      if (filter.req_op == FOP_MOVE) begin
+        filter.req_pin_to = (filter_entry_sel.state == RQ_RD_MOVE) ?
+                            PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index) : PIN_RELEASE;
+      end
+    end else if (ack_write.valid) begin
+      filter.req_valid = 1'b1;
+      filter.req_op    = FOP_WRITE;
+      filter.req_addr  = ack_write_request.addr;
+      filter.req_way   = ack_write_request.way;
+      filter.req_entry = ack_write_request.entry;
+      filter.req_pin   = ack_write_request.pin;
+    end
+  end
+
+  assign filter_accept   = req_filter_op && (!filter.req_valid || filter.req_ready);
+  assign ack_write.ready = !req_filter_op && filter.req_ready;
+  assign port_stall      = filter.req_valid && !filter.req_ready;
+  assign filter_stall    = port_stall && req_filter_op;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_filter_priority_q <= 1'b0;
+      filter_stall_q        <= 1'b0;
+      filter_stall_ack_q    <= 1'b0;
+      filter_stall_write_q  <= 1'b0;
+    end else begin
+      if (filter.req_valid && filter.req_ready) begin
+        ack_filter_priority_q <= req_filter_op;
+      end
+      filter_stall_q       <= port_stall;
+      filter_stall_ack_q   <= !req_filter_op;
+      filter_stall_write_q <= filter_is_write;
+    end
+  end
+
+  assign move_valid = filter_accept && filter_is_write && filter_entry_sel.state == RQ_RD_MOVE;
+  assign move_req_index = filter_index;
+  assign move_ack_index = filter_entry_sel.ack_index;
+
+  // ---------------------------------------------------------------------------
+  // RESPONSES
+  // ---------------------------------------------------------------------------
+  assign filter_rsp_mine = filter.rsp_valid && filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
+  assign filter_rsp_index = IN_INDEX_W'(filter.rsp_pin - PIN_W'(PIN_IN_BASE));
+
+endmodule
