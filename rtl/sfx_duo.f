@@ -24,8 +24,11 @@ rtl/sfx_fabric_fifo.sv
 rtl/sfx_fabric_port.sv
 rtl/sfx_fabric_ram_fifo.sv
 rtl/sfx_fabric_req_queues.sv
+rtl/sfx_filter_aging.sv
+rtl/sfx_filter_arbiter.sv
 rtl/sfx_filter_occupancy.sv
 rtl/sfx_filter_pin_table.sv
+rtl/sfx_filter_response.sv
 rtl/sfx_filter_select.sv
 rtl/sfx_in_ack_table.sv
 rtl/sfx_in_alloc.sv

@@ -29,13 +29,6 @@ module sfx_sharer_filter
     ACC_AGE    = 2'd2
   } access_e;
 
-  typedef enum logic [1:0] {
-    AGE_IDLE    = 2'd0,
-    AGE_PENDING = 2'd1,
-    AGE_READ1   = 2'd2,
-    AGE_READ2   = 2'd3
-  } age_state_e;
-
   // ---------------------------------------------------------------------------
   // DECLARATIONS
   // ---------------------------------------------------------------------------
@@ -80,70 +73,7 @@ module sfx_sharer_filter
   assign ready    = ready_q;
 
   // ---------------------------------------------------------------------------
-  // REQUEST FIELDS
-  // ---------------------------------------------------------------------------
-  logic [FILTER_SET_W-1:0] xs_set;
-  logic [FILTER_TAG_W-1:0] xs_tag;
-  logic [FILTER_SET_W-1:0] it_set;
-  logic [FILTER_TAG_W-1:0] it_tag;
-
-  assign xs_set = xs.req_addr[FILTER_SET_W-1:0];
-  assign xs_tag = xs.req_addr[LINE_W-1:FILTER_SET_W];
-  assign it_set = it.req_addr[FILTER_SET_W-1:0];
-  assign it_tag = it.req_addr[LINE_W-1:FILTER_SET_W];
-
-  // ---------------------------------------------------------------------------
   // ARBITRATION
-  // ---------------------------------------------------------------------------
-  logic xs_array;
-  logic it_array;
-  logic xs_move;
-  logic it_move;
-  logic xs_eligible;
-  logic it_eligible;
-  logic grant_xs;
-  logic grant_it;
-  logic move_xs;
-  logic move_it;
-  logic prefer_xs_q;  // array round robin
-  logic move_prefer_xs_q;
-
-  assign xs_array = xs.req_valid && xs.req_op != FOP_MOVE;
-  assign it_array = it.req_valid && it.req_op != FOP_MOVE;
-  assign xs_move = xs.req_valid && xs.req_op == FOP_MOVE;
-  assign it_move = it.req_valid && it.req_op == FOP_MOVE;
-
-  // A write to a pinned way that is still waking waits. A way that nobody
-  // pins will not wake, and a write to it is accepted and dropped at its check.
-  assign xs_eligible = ready_q && xs_array &&
-      !(xs.req_op == FOP_WRITE && way_pinned[xs.req_way] && !way_awake[xs.req_way]);
-  assign it_eligible = ready_q && it_array &&
-      !(it.req_op == FOP_WRITE && way_pinned[it.req_way] && !way_awake[it.req_way]);
-
-  assign grant_xs = xs_eligible && (!it_eligible || prefer_xs_q);
-  assign grant_it = it_eligible && !grant_xs;
-  assign move_xs = ready_q && xs_move && (!it_move || move_prefer_xs_q);
-  assign move_it = ready_q && it_move && !move_xs;
-
-  assign xs.req_ready = grant_xs || move_xs;
-  assign it.req_ready = grant_it || move_it;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prefer_xs_q      <= 1'b1;
-      move_prefer_xs_q <= 1'b1;
-    end else begin
-      if (xs_eligible && it_eligible) begin
-        prefer_xs_q <= grant_it;
-      end
-      if (xs_move && it_move && ready_q) begin
-        move_prefer_xs_q <= move_it;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // ACCEPTED ACCESS
   // ---------------------------------------------------------------------------
   logic                             acc_valid;
   filter_op_e                       acc_op;
@@ -154,21 +84,33 @@ module sfx_sharer_filter
   filter_entry_t                    acc_entry;
   logic                             acc_read;
   logic                             acc_write;
+  logic                             move_go;
+  logic          [       PIN_W-1:0] move_from;
+  logic          [       PIN_W-1:0] move_to;
+  line_addr_t                       move_addr;
 
-  assign acc_valid = grant_xs || grant_it;
-  assign acc_op    = grant_xs ? xs.req_op : it.req_op;
-  assign acc_set   = grant_xs ? xs_set : it_set;
-  assign acc_tag   = grant_xs ? xs_tag : it_tag;
-  assign acc_way   = grant_xs ? xs.req_way : it.req_way;
-  assign acc_pin   = grant_xs ? xs.req_pin : it.req_pin;
-
-  always_comb begin
-    acc_entry     = grant_xs ? xs.req_entry : it.req_entry;
-    acc_entry.nru = 1'b1;
-  end
-
-  assign acc_read  = acc_valid && acc_op != FOP_WRITE;
-  assign acc_write = acc_valid && acc_op == FOP_WRITE;
+  sfx_filter_arbiter u_arbiter (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ready     (ready_q),
+      .xs        (xs),
+      .it        (it),
+      .way_pinned(way_pinned),
+      .way_awake (way_awake),
+      .acc_valid (acc_valid),
+      .acc_op    (acc_op),
+      .acc_set   (acc_set),
+      .acc_tag   (acc_tag),
+      .acc_way   (acc_way),
+      .acc_pin   (acc_pin),
+      .acc_entry (acc_entry),
+      .acc_read  (acc_read),
+      .acc_write (acc_write),
+      .move_go   (move_go),
+      .move_from (move_from),
+      .move_to   (move_to),
+      .move_addr (move_addr)
+  );
 
   // ---------------------------------------------------------------------------
   // WRITE CHECK AND WRITE QUEUE
@@ -261,23 +203,14 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // PIN MOVE
   // ---------------------------------------------------------------------------
-  logic                   move_go;
-  logic       [PIN_W-1:0] move_from;
-  logic       [PIN_W-1:0] move_to;
-  line_addr_t             move_addr;
-  logic                   move_to_busy;
-  logic                   move_ok;
-  logic                   s1_valid;
-  access_e                s1_kind;
-  logic       [PIN_W-1:0] s1_pin;
-  logic                   s2_valid;
-  access_e                s2_kind;
-  logic       [PIN_W-1:0] s2_pin;
-
-  assign move_go = move_xs || move_it;
-  assign move_from = move_xs ? xs.req_pin : it.req_pin;
-  assign move_to = move_xs ? xs.req_pin_to : it.req_pin_to;
-  assign move_addr = move_xs ? xs.req_addr : it.req_addr;
+  logic                move_to_busy;
+  logic                move_ok;
+  logic                s1_valid;
+  access_e             s1_kind;
+  logic    [PIN_W-1:0] s1_pin;
+  logic                s2_valid;
+  access_e             s2_kind;
+  logic    [PIN_W-1:0] s2_pin;
 
   assign read_pin[RP_FROM] = move_from;
   assign read_pin[RP_TO] = move_to;
@@ -296,65 +229,32 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // NRU AGING
   // ---------------------------------------------------------------------------
-  // When a reservation finds every unpinned way valid with nru set, the set
-  // is queued here. It is read in an idle cycle and written back two cycles
-  // later with nru cleared in its unpinned valid ways, if that cycle is idle
-  // too and the write queue is empty. A write to the set in between abandons
-  // the write-back and the read is retried. One set is held and further
-  // requests are dropped meanwhile.
-  age_state_e                    age_state_q;
-  logic       [FILTER_SET_W-1:0] age_set_q;
-  logic                          age_abandon_q;
-  logic                          age_read;
-  logic                          age_write;
-  logic                          age_request;
-  logic       [ FILTER_WAYS-1:0] age_mask;
-  logic                          commit;
-  logic       [FILTER_SET_W-1:0] s2_set;
+  logic                    age_read;
+  logic                    age_write;
+  logic [FILTER_SET_W-1:0] age_set_q;
+  logic                    age_request;
+  logic [ FILTER_WAYS-1:0] age_mask;
+  logic                    commit;
+  logic [FILTER_SET_W-1:0] s2_set;
 
   // RAM priority: client read, queue drain, aging write-back, aging read
-  assign drain     = ready_q && queue_valid_q[0] && !acc_read;
-  assign age_read  = age_state_q == AGE_PENDING && ready_q && !acc_valid && !queue_valid_q[0];
-  assign age_write = age_state_q == AGE_READ2 && !acc_valid && !queue_valid_q[0] && !age_abandon_q;
+  assign drain = ready_q && queue_valid_q[0] && !acc_read;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      age_state_q   <= AGE_IDLE;
-      age_abandon_q <= 1'b0;
-    end else begin
-      unique case (age_state_q)
-        AGE_IDLE: begin
-          if (commit && age_request) begin
-            age_state_q <= AGE_PENDING;
-          end
-        end
-        AGE_PENDING: begin
-          if (age_read) begin
-            age_state_q   <= AGE_READ1;
-            age_abandon_q <= 1'b0;
-          end
-        end
-        AGE_READ1: begin
-          age_state_q <= AGE_READ2;
-          if (acc_write && acc_set == age_set_q) begin
-            age_abandon_q <= 1'b1;
-          end
-        end
-        AGE_READ2: begin
-          age_state_q <= age_write ? AGE_IDLE : AGE_PENDING;
-        end
-        default: begin
-          age_state_q <= AGE_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (age_state_q == AGE_IDLE && commit && age_request) begin
-      age_set_q <= s2_set;
-    end
-  end
+  sfx_filter_aging u_aging (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ready      (ready_q),
+      .commit     (commit),
+      .age_request(age_request),
+      .s2_set     (s2_set),
+      .acc_valid  (acc_valid),
+      .acc_write  (acc_write),
+      .acc_set    (acc_set),
+      .queue_busy (queue_valid_q[0]),
+      .age_read   (age_read),
+      .age_write  (age_write),
+      .age_set_q  (age_set_q)
+  );
 
   // ---------------------------------------------------------------------------
   // ARRAY
@@ -621,79 +521,44 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // RESPONSE
   // ---------------------------------------------------------------------------
-  logic                             rsp_valid_q;
-  logic          [       PIN_W-1:0] rsp_pin_q;
-  logic                             rsp_hit_q;
-  logic                             rsp_reserved_q;
-  logic                             rsp_all_pinned_q;
-  logic                             rsp_evicting_q;
-  logic          [FILTER_WAY_W-1:0] rsp_way_q;
-  filter_entry_t                    rsp_entry_q;
-  logic                             rsp_victim_valid_q;
-  line_addr_t                       rsp_victim_addr_q;
-  filter_entry_t                    rsp_victim_entry_q;
-  filter_entry_t                    reserved_entry;
-  filter_entry_t                    chosen_entry;
+  filter_entry_t chosen_entry;
 
-  always_comb begin
-    reserved_entry     = '0;
-    reserved_entry.tag = s2_tag;
-    chosen_entry       = s2_entry[sel_way];
-  end
+  assign chosen_entry = s2_entry[sel_way];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
       s3_commit_q <= 1'b0;
     end else begin
-      rsp_valid_q <= s2_client && !s2_busy;
       s3_commit_q <= commit;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      rsp_pin_q          <= s2_pin;
-      rsp_hit_q          <= sel_hit;
-      rsp_reserved_q     <= sel_reserved;
-      rsp_all_pinned_q   <= sel_all_pinned;
-      rsp_evicting_q     <= sel_evicting;
-      rsp_way_q          <= sel_way;
-      rsp_entry_q        <= sel_hit ? chosen_entry : (sel_reserved ? reserved_entry : '0);
-      rsp_victim_valid_q <= sel_victim_live;
-      rsp_victim_addr_q  <= sel_victim_live ? {chosen_entry.tag, s2_set} : '0;
-      rsp_victim_entry_q <= sel_victim_live ? chosen_entry : '0;
-      s3_set_q           <= s2_set;
-      s3_way_q           <= sel_way;
-      s3_stale_q         <= sel_reserved && sel_victim_live;
+      s3_set_q   <= s2_set;
+      s3_way_q   <= sel_way;
+      s3_stale_q <= sel_reserved && sel_victim_live;
     end
   end
 
-  // both ports see every response and pick theirs by rsp_pin
-  always_comb begin
-    xs.rsp_valid        = rsp_valid_q;
-    xs.rsp_pin          = rsp_pin_q;
-    xs.rsp_hit          = rsp_hit_q;
-    xs.rsp_reserved     = rsp_reserved_q;
-    xs.rsp_all_pinned   = rsp_all_pinned_q;
-    xs.rsp_evicting     = rsp_evicting_q;
-    xs.rsp_way          = rsp_way_q;
-    xs.rsp_entry        = rsp_entry_q;
-    xs.rsp_victim_valid = rsp_victim_valid_q;
-    xs.rsp_victim_addr  = rsp_victim_addr_q;
-    xs.rsp_victim_entry = rsp_victim_entry_q;
-    it.rsp_valid        = rsp_valid_q;
-    it.rsp_pin          = rsp_pin_q;
-    it.rsp_hit          = rsp_hit_q;
-    it.rsp_reserved     = rsp_reserved_q;
-    it.rsp_all_pinned   = rsp_all_pinned_q;
-    it.rsp_evicting     = rsp_evicting_q;
-    it.rsp_way          = rsp_way_q;
-    it.rsp_entry        = rsp_entry_q;
-    it.rsp_victim_valid = rsp_victim_valid_q;
-    it.rsp_victim_addr  = rsp_victim_addr_q;
-    it.rsp_victim_entry = rsp_victim_entry_q;
-  end
+  sfx_filter_response u_response (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s2_valid       (s2_valid),
+      .s2_answer      (s2_client && !s2_busy),
+      .s2_pin         (s2_pin),
+      .s2_set         (s2_set),
+      .s2_tag         (s2_tag),
+      .chosen_entry   (chosen_entry),
+      .sel_hit        (sel_hit),
+      .sel_reserved   (sel_reserved),
+      .sel_all_pinned (sel_all_pinned),
+      .sel_evicting   (sel_evicting),
+      .sel_way        (sel_way),
+      .sel_victim_live(sel_victim_live),
+      .xs             (xs),
+      .it             (it)
+  );
 
   // ---------------------------------------------------------------------------
   // PROTOCOL ERRORS
