@@ -32,7 +32,18 @@ package sfx_in_pkg;
     line_addr_t addr;
   } in_fab_job_t;
 
+  // filter write of a CompAck table entry
+  typedef struct packed {
+    line_addr_t addr;
+    logic [FILTER_WAY_W-1:0] way;
+    filter_entry_t entry;
+    logic [PIN_W-1:0] pin;
+  } in_filter_write_t;
+
   localparam int STATE_W = 6;
+
+  // FOP_MOVE destination that drops the pin without an array access
+  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;
 
   typedef enum logic [STATE_W-1:0] {
     RQ_FREE,
@@ -62,9 +73,7 @@ package sfx_in_pkg;
     RQ_WB_SEND,
     RQ_WB_SEND_BUSY,
     RQ_WB_WRITE,
-    RQ_WB_RECHECK,
-    RQ_WB_RECHECK_WAIT,
-    RQ_WB_CANCEL_WRITE,
+    RQ_WB_CANCEL_RELEASE,  // pulled writeback cancelled, drop the pin
     RQ_WB_CANCEL_SEND,
     RQ_WB_CANCEL_BUSY,
     RQ_WB_COMP,

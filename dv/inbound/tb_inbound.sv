@@ -408,7 +408,11 @@ module tb_inbound;
     if (!valid) return;
     filter_accepts++;
     unique case (op)
-      FOP_LOOKUP, FOP_CHECK: r = filter_access(op, addr, int'(pin));
+      FOP_LOOKUP, FOP_CHECK: begin
+        // the filter drops a lookup into a slot that is still pinned, without a response
+        if (pin_valid[pin]) fail($sformatf("filter lookup into pin %0d that is still held", pin));
+        r = filter_access(op, addr, int'(pin));
+      end
       FOP_WRITE: begin
         if (!pin_valid[pin]) fail($sformatf("filter write with pin %0d not held", pin));
         else if (pin_way[pin] != int'(way) || pin_set[pin] != int'(addr[FILTER_SET_W-1:0]))
@@ -417,6 +421,10 @@ module tb_inbound;
       end
       FOP_MOVE: begin
         if (!pin_valid[pin]) fail($sformatf("filter move of pin %0d not held", pin));
+        if (pin_to == sfx_in_pkg::PIN_RELEASE) begin
+          pin_valid[pin] = 1'b0;
+          return;
+        end
         pin_valid[pin_to] = pin_valid[pin];
         pin_set[pin_to] = pin_set[pin];
         pin_way[pin_to] = pin_way[pin];
@@ -2211,6 +2219,36 @@ module tb_inbound;
     ref_value[a] = mem_of(a);
   endtask
 
+  task automatic t_link_rsp_share();
+    // Error completions of request entries and remote snoop answers share the
+    // link RSP port under backpressure, so a stalled message meets a ready one
+    // of the other source. The stability check must see every stall held.
+    int reads = 0;
+    int snoops = 0;
+    for (int n = 0; n < 2000; n++) begin
+      int e;
+      if (n % 2 == 0 && r_alloc() >= 0 && q_it_req.size() < 2) begin
+        r_read(REMOTE_HOMED + 256 + (n % 512), n[1], e);
+        reads++;
+      end
+      if (snp_credits > 0 && q_it_snp.size() == 0) begin
+        link_msg_t s = '0;
+        s.socket = REMOTE;
+        s.vc = VC_SNP;
+        s.op = OP_W'(LSNP_SHARED);
+        s.addr = REMOTE_HOMED + 1024 + snoops;
+        s.src_tag = '{space: TAG_SNP, index: ENTRY_W'(snoops % 32)};
+        q_it_snp.push_back(s);
+        snoops++;
+      end
+      @(posedge clk);
+    end
+    wait_idle();
+    $display("link response sharing: %0d error completions, %0d snoop answers", reads, snoops);
+    if (err_comp_seen != reads) fail("an error completion was lost");
+    if (remote_snoop_replies != snoops) fail("a remote snoop answer was lost");
+  endtask
+
   function automatic bit r_line_busy(line_addr_t a);
     for (int e = 0; e < 64; e++) if (rctx[e].kind != R_FREE && rctx[e].addr == a) return 1;
     return 0;
@@ -2278,6 +2316,7 @@ module tb_inbound;
       "rsnp_rotate_bp": t_rsnp_rotate();
       "foreign_owner_beats": t_foreign_owner_beats();
       "foreign_owner_poison": t_foreign_owner_poison();
+      "link_rsp_share_bp": t_link_rsp_share();
       default: begin
         if (test_name.len() >= 6 && test_name.substr(0, 5) == "random") t_random(400);
         else $fatal(1, "unknown test %s", test_name);

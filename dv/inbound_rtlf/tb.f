@@ -22,6 +22,9 @@ rtl/sfx_in_ack_table.sv
 rtl/sfx_in_alloc.sv
 rtl/sfx_in_req_entries.sv
 rtl/sfx_in_home_ack.sv
+rtl/sfx_in_decode.sv
+rtl/sfx_in_filter_port.sv
+rtl/sfx_in_send.sv
 rtl/sfx_in_tracker.sv
 rtl/sfx_export_data.sv
 rtl/sfx_export_evict.sv
@@ -38,6 +41,9 @@ rtl/sfx_ram_1p.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/sfx_filter_pin_table.sv
+rtl/sfx_filter_response.sv
+rtl/sfx_filter_aging.sv
+rtl/sfx_filter_arbiter.sv
 rtl/sfx_filter_occupancy.sv
 rtl/sfx_filter_select.sv
 rtl/sfx_sharer_filter.sv
