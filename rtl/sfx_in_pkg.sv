@@ -42,8 +42,6 @@ package sfx_in_pkg;
 
   localparam int STATE_W = 6;
 
-  // FOP_MOVE destination that drops the pin without an array access
-  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;
 
   typedef enum logic [STATE_W-1:0] {
     RQ_FREE,

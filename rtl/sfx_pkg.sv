@@ -366,6 +366,7 @@ package sfx_pkg;
   localparam int PIN_XSNP_BASE = IN_ENTRIES + ACK_ENTRIES;  // foreign snoops 96 to 111
   localparam int PIN_SLOTS = IN_ENTRIES + ACK_ENTRIES + XSNP_ENTRIES;
   localparam int PIN_W = 7;
+  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;  // FOP_MOVE destination that drops the pin
 
   typedef enum logic [1:0] {
     FOP_LOOKUP = 2'd0,  // read all ways, pin the hit way or reserve a victim way

@@ -15,7 +15,6 @@ module sfx_sharer_filter
     output err_event_t                   err
 );
 
-  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;  // FOP_MOVE destination that drops the pin
   localparam int READ_PORTS = 4;
   localparam int RP_CHECK = 0;
   localparam int RP_FROM = 1;
