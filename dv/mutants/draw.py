@@ -116,7 +116,8 @@ def main():
         "# build or its line is gone; later draws only add rows.",
         "id\tunit\tfile\tline\tkind\told\tnew\ttestbench\ttest",
     ]
-    next_id = len(rows) if rows else 1
+    # ids are never reused, so a row that left keeps its number
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows[1:]), default=0) + 1
     out = header + rows[1:] if rows else header
     for file, number, kind, old, new, raw in picked:
         unit, bench, test = owner[(file, number)]
