@@ -5,7 +5,8 @@ The architecture was reviewed before any design work by working concrete cases
 through it, and reviewed a second time before the RTL was written. Every
 finding below was shown with a failing case and has been fixed in the
 architecture and in the interface specification. DR rows come from the first
-review and SR rows from the second.
+review and SR rows from the second. RR rows come from a later reading of the
+RTL, its documents and its test lists, and were fixed in the RTL.
 
 The covering tests are those of ``make test`` unless another target is named.
 Their status is that of the last run of ``make test``, ``make model``, ``make formal`` and ``make synth``. A failing test stays listed as a known issue in its ``tests.txt``.
@@ -40,7 +41,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        ways pinned waits.
      - ``sys/dr2_pin_inflight``, ``filter/pin_*``, the Murphi protocol model
        with two lines in one set (``make model``)
-     - pass: ``filter/pin_*``, protocol model; fails: ``sys/dr2_pin_inflight`` (listed)
+     - pass: ``filter/pin_*``, ``sys/dr2_pin_inflight``, protocol model
    * - DR-3
      - A credit returned in an idle flit that a bit error corrupted was lost
        for good, which blocked sleep entry and in the end the snoops.
@@ -49,7 +50,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        credit flit is sent when credits are owed and nothing else is ready.
      - ``link/credit_bit_errors``, ``sys/random_bit_errors``, the
        credit-conservation proof (``make formal``)
-     - pass: ``link/credit_bit_errors``, ``link_credit`` proof to depth 18; fails: ``sys/random_bit_errors`` (listed)
+     - pass: ``link/credit_bit_errors``, ``sys/random_bit_errors``, ``link_credit`` proof to depth 18
    * - DR-4
      - The sleep-entry acknowledgement arrived with a bad CRC after the peer
        had slept, and the replay it needed ended in a fatal link error.
@@ -89,7 +90,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        credit or snoop entry. Foreign snoops keep their own 16 entries.
      - ``sys/dr7_evict_stress``, the Murphi deadlock check with one entry of
        each kind (``make model``)
-     - fails: ``sys/dr7_evict_stress`` (listed); no model configuration reaches the case
+     - pass: ``sys/dr7_evict_stress``; ``make model`` configuration duo-dr7
+       (one eviction entry, one snoop entry) reaches the case
    * - DR-8
      - A remote writeback reached the home while a SnpInv to the same owner
        was in flight, so both went ahead and the home agent got data for an
@@ -99,7 +101,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        eviction in progress parks behind it and checks the filter again when
        woken.
      - ``sys/dr8_wb_cross_snoop``
-     - pass: ``inbound/dr8_wb_cross_snoop``; fails: ``sys/dr8_wb_cross_snoop`` (listed)
+     - pass: ``inbound/dr8_wb_cross_snoop``, ``sys/dr8_wb_cross_snoop``
    * - DR-9
      - Once the filter is full every read evicts a line, and with one snoop
        response per cache and 16 eviction entries the read stream fell far
@@ -109,7 +111,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        and 32 remote snoop entries, and the budgets count one
        back-invalidation per read.
      - ``sys/eff_evicting``
-     - fails: ``sys/eff_evicting`` at 66.7 % (listed)
+     - fails: ``sys/eff_evicting`` at 84.62 % (listed)
    * - DR-10
      - A REQ credit was held until the requester's CompAck came back, so 62 of
        64 credits were busy at full rate and a longer PHY latency throttled the
@@ -118,7 +120,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - The inbound entry frees itself and its credit once the data has left,
        and a 32-entry CompAck table holds the rest of the transaction.
      - ``sys/eff_max_latency``
-     - fails: ``sys/eff_max_latency`` at 66.7 % (listed)
+     - fails: ``sys/eff_max_latency`` at 78.83 % (listed)
    * - DR-11
      - Counting header slots as payload let any busy link reach the 85 %
        efficiency target, while real data slots gave 75 %.
@@ -127,7 +129,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        their own tag and state, and back-invalidation headers are packed three
        to a flit.
      - ``sys/eff_fresh``, ``sys/eff_evicting``
-     - fails: ``sys/eff_fresh`` and ``sys/eff_evicting`` at 66.7 % (listed); ``link/eff_bi`` 85.7 %
+     - pass: ``sys/eff_fresh`` at 99.99 %, ``link/eff_bi`` at 85.7 %; fails:
+       ``sys/eff_evicting`` at 84.62 % (listed)
    * - DR-12
      - The RAM list left out about 55 kbit of arrays (pseudo-LRU, snoop and
        eviction buffers, receive queues), about 100,000 cells in flops.
@@ -157,7 +160,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        eviction is released. It is judged only after the back-invalidation has
        taken the data from its buffer.
      - ``sys/evict_vs_wb``
-     - pass: ``inbound/evict_before_wb``; fails: ``sys/evict_vs_wb`` (listed)
+     - pass: ``inbound/evict_before_wb``, ``sys/evict_vs_wb``
    * - SR-3
      - Writeback data sent over the link right behind its request had no
        inbound entry to land in, because the home allocates one request per
@@ -185,4 +188,68 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - major
      - A trailer returns up to 7 credits of one VC in every sequenced flit.
      - ``sys/eff_evicting``
-     - pass on the link pair: ``link/eff_bi``; fails: ``sys/eff_evicting`` (listed)
+     - pass on the link pair: ``link/eff_bi``; fails: ``sys/eff_evicting`` at 84.62 % (listed)
+   * - RR-1
+     - A self-snoop looked the filter up only when an eviction entry was free,
+       so 32 evictions waiting for WbGo of lines held by proxy reads could
+       block each other.
+     - critical
+     - A self-snoop with no free eviction entry checks the filter instead, so
+       a hit or an eviction of its own line goes ahead. An eviction whose data
+       a snoop took frees its entry and keeps only the WbCancel it owes.
+     - ``sys/dr7_evict_stress``, ``inbound/snoop_after_victim_write``,
+       ``make model`` configurations duo-dr7 and duo-evsnoop
+     - pass; the models reach the case only without RdShared, and the entry
+       that owes a WbCancel is not modelled
+   * - RR-2
+     - The pin release of a stale writeback wrote back the filter entry it had
+       read and could undo a concurrent foreign snoop's write.
+     - major
+     - A stale or cancelled writeback drops its pin with a move to the release
+       slot, which writes nothing.
+     - ``inbound/wb_stale_release_race``, ``inbound/wb_cancel``
+     - pass
+   * - RR-3
+     - A whole sequenced flit lost with nothing sequenced behind it was never
+       resent, because the receiver saw no bad CRC and no gap.
+     - major
+     - The transmitter replays from the oldest unacknowledged flit after an
+       acknowledgement time-out of 112 cycles, counted toward the replay limit.
+     - ``link/drop_last``, ``link/drop_last_l24``, ``link/drop_last_pm``,
+       ``sys/lost_last_flit``
+     - pass: ``link/drop_last*``
+   * - RR-4
+     - Every go-back-N pass charged each flit it resent, so after a wake a flit
+       deep in a full window reached the replay limit at 3.3 % bit errors.
+     - major
+     - Only a replay that starts at the oldest unacknowledged flit counts, and
+       the count clears when an acknowledgement frees that flit.
+     - ``link/pm_random_3p3``, ``link/pm_random_3p3_l24``
+     - pass
+   * - RR-5
+     - Error ports carried one event per cycle, so a second error in the same
+       cycle was lost.
+     - major
+     - Each error port of each unit has its own slot in the configuration
+       block. The sticky bits and counts take every event, the first-error log
+       keeps one.
+     - ``cfg/simultaneous_errors``
+     - pass; units that can raise two events on one port in a cycle still lose
+       the second (listed)
+   * - RR-6
+     - The fabric ingress FIFO counted the read in flight but not the pop of
+       the same cycle, so it passed two beats in three cycles and the home
+       socket's data reached the link at two thirds of the link rate.
+     - major
+     - The FIFO's output stage has three slots.
+     - ``sys/eff_fresh``, ``sys/eff_evicting``, ``sys/eff_max_latency``
+     - pass: ``sys/eff_fresh``; fails: ``sys/eff_evicting``,
+       ``sys/eff_max_latency`` (listed)
+   * - RR-7
+     - The unloaded cross-socket read takes 133 cycles at a 12-cycle PHY and a
+       40-cycle home agent, against the budget of about 96.
+     - major
+     - Not fixed. One cycle was taken out of the fabric port's request
+       decode, and the rest of the path is not yet traced.
+     - ``sys/lat_read``
+     - 133 cycles for a filter hit and for an allocation (listed)
