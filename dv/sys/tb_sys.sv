@@ -56,16 +56,22 @@ module tb_sys;
   logic                   pslverr   [SOCKETS];
   logic                   irq       [SOCKETS];
   logic [FILTER_WAYS-1:0] way_retain[SOCKETS];
+  logic                   bridge_reset[SOCKETS] = '{default: 0};  // reset of one bridge alone
 
   tb_ref_model ref_model;
   tb_fabric fabric[SOCKETS];
 
   // BRIDGES
   for (genvar s = 0; s < SOCKETS; s++) begin : g_socket
+    logic bridge_rst_n;
+    logic bridge_platform;
+    assign bridge_rst_n = rst_n && !bridge_reset[s];
+    assign bridge_platform = bridge_reset[s] ? 1'b0 : rst_platform;
+
     sfx_duo u_duo (
         .clk(clk),
-        .rst_n(rst_n),
-        .rst_platform(rst_platform),
+        .rst_n(bridge_rst_n),
+        .rst_platform(bridge_platform),
         .socket_id(SOCKET_W'(s)),
         .fab_req_in_valid(req_in_valid[s]),
         .fab_req_in(req_in[s]),
@@ -145,91 +151,21 @@ module tb_sys;
   );
 
   // PHY POWER STATES
-  // The PHY enters standby or sleep only when both ends request it, and only
-  // after the entry time. When either end asks to leave, phy_wake is raised
-  // at the other end until the exit time has passed.
-  typedef enum int {
-    PHY_ACTIVE,
-    PHY_ENTERING,
-    PHY_LOW,
-    PHY_EXITING
-  } tb_phy_power_e;
-
   int flit_trace = 0;  // also prints the PHY power state changes
   int cycles_out_of_reset = 0;
-  tb_phy_power_e phy_power;
-  logic low_acked[SOCKETS];  // the bridge has seen its standby or sleep acknowledged
-  logic [1:0] phy_state;  // pm_state_e the PHY is in
-  logic [1:0] phy_target;
-  int phy_timer;
   longint phy_state_cycles[4];
 
-  // The acknowledge compares with the current request, so it is never a
-  // stale one for the state the bridge asked for a cycle earlier.
-  always_comb
-    for (int s = 0; s < SOCKETS; s++) pm_ack[s] = rst_n && pm_req[s] === phy_state;
+  tb_phy_power u_power (
+      .clk(clk),
+      .rst_n(rst_n && !bridge_reset[0] && !bridge_reset[1]),
+      .trace(flit_trace != 0),
+      .pm_req(pm_req),
+      .tx_valid(tx_valid),
+      .pm_ack(pm_ack),
+      .wake(wake)
+  );
 
-  function automatic int entry_time(logic [1:0] state);
-    return state == PM_SLEEP ? 32 : 8;
-  endfunction
-
-  function automatic int exit_time(logic [1:0] state);
-    return state == PM_SLEEP ? 256 : 32;
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      phy_power <= PHY_ACTIVE;
-      phy_state <= PM_ACTIVE;
-      phy_timer <= 0;
-      for (int s = 0; s < SOCKETS; s++) begin
-        low_acked[s] <= 0;
-        wake[s] <= 0;
-      end
-    end else begin
-      phy_state_cycles[phy_state]++;
-      case (phy_power)
-        PHY_ACTIVE:
-        if (pm_req[0] === pm_req[1] && pm_req[0] != PM_ACTIVE) begin
-          phy_power  <= PHY_ENTERING;
-          phy_target <= pm_req[0];
-          phy_timer  <= entry_time(pm_req[0]);
-        end
-        PHY_ENTERING:
-        if (pm_req[0] !== phy_target || pm_req[1] !== phy_target) begin
-          phy_power <= PHY_ACTIVE;
-        end else if (phy_timer <= 1) begin
-          phy_power <= PHY_LOW;
-          phy_state <= phy_target;
-          if (flit_trace != 0) $display("PHY enters power state %0d at cycle %0d after reset", phy_target, cycles_out_of_reset);
-        end else begin
-          phy_timer <= phy_timer - 1;
-        end
-        PHY_LOW:
-        if (pm_req[0] !== phy_state || pm_req[1] !== phy_state) begin
-          phy_power <= PHY_EXITING;
-          phy_timer <= exit_time(phy_state);
-          for (int s = 0; s < SOCKETS; s++) wake[s] <= pm_req[SOCKETS-1-s] !== phy_state;
-        end
-        PHY_EXITING:
-        if (phy_timer <= 1) begin
-          phy_power <= PHY_ACTIVE;
-          phy_state <= PM_ACTIVE;
-          for (int s = 0; s < SOCKETS; s++) wake[s] <= 0;
-          if (flit_trace != 0) $display("PHY active again at cycle %0d after reset", cycles_out_of_reset);
-        end else begin
-          phy_timer <= phy_timer - 1;
-          for (int s = 0; s < SOCKETS; s++) wake[s] <= wake[s] | (pm_req[SOCKETS-1-s] !== phy_state);
-        end
-        default: ;
-      endcase
-      for (int s = 0; s < SOCKETS; s++) begin
-        low_acked[s] <= pm_ack[s] && pm_req[s] !== PM_ACTIVE;
-        if (tx_valid[s] === 1'b1 && low_acked[s])
-          tb_error($sformatf("socket %0d: flit sent after the PHY acknowledged power state %0d", s, pm_req[s]));
-      end
-    end
-  end
+  always @(posedge clk) if (rst_n) phy_state_cycles[u_power.state]++;
 
   // FABRIC MODELS
   bit fabric_run = 0;
@@ -266,11 +202,13 @@ module tb_sys;
     end else if (fabric_run) begin
       tb_cfg::now++;
       for (int s = 0; s < SOCKETS; s++) begin
-        fabric[s].take_credits(req_in_credit[s], snp_in_credit[s], rsp_in_credit[s], dat_in_credit[s]);
-        if (req_out_valid[s]) fabric[s].bridge_req(fab_req_t'(req_out[s]));
-        if (snp_out_valid[s]) fabric[s].bridge_snoop(fab_snp_t'(snp_out[s]));
-        if (rsp_out_valid[s]) fabric[s].bridge_rsp(fab_rsp_t'(rsp_out[s]));
-        if (dat_out_valid[s]) fabric[s].bridge_dat(fab_dat_t'(dat_out[s]));
+        if (!bridge_reset[s]) begin
+          fabric[s].take_credits(req_in_credit[s], snp_in_credit[s], rsp_in_credit[s], dat_in_credit[s]);
+          if (req_out_valid[s]) fabric[s].bridge_req(fab_req_t'(req_out[s]));
+          if (snp_out_valid[s]) fabric[s].bridge_snoop(fab_snp_t'(snp_out[s]));
+          if (rsp_out_valid[s]) fabric[s].bridge_rsp(fab_rsp_t'(rsp_out[s]));
+          if (dat_out_valid[s]) fabric[s].bridge_dat(fab_dat_t'(dat_out[s]));
+        end
         fabric[s].tick();
         req_in_valid[s] <= fabric[s].req_in_valid;
         req_in[s] <= fabric[s].req_in;
@@ -435,4 +373,5 @@ module tb_sys;
   end
 
   `include "tb_sys_tests.svh"
+  `include "tb_sys_power.svh"
 endmodule

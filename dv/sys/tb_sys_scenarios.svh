@@ -468,7 +468,7 @@ initial begin
       measure_efficiency(test, 1);
     end
     "skew_16": test_skew(100);
-    default: $fatal(1, "unknown test %s", test);
+    default: run_power_test(test, cycles);
   endcase
   finish_test(tb_cfg::drain_limit);
 end

@@ -1,0 +1,910 @@
+// MONITORS
+localparam int PhyActive = 0;  // tb_phy_power_e
+localparam int PhyEntering = 1;
+localparam int PhyLow = 2;
+localparam int PhyExiting = 3;
+
+bit link_quiet[SOCKETS] = '{default: 0};  // the PHY transmitter must stay off
+logic bridge_rst_n_tap[SOCKETS];
+logic [15:0] group_enable[SOCKETS];
+
+// The enables are taken at the en inputs of the tracker clock gates.
+for (genvar s = 0; s < SOCKETS; s++) begin : g_gate_tap
+  logic [7:0] inbound_enable;
+  logic [7:0] outbound_enable;
+  for (genvar g = 0; g < 8; g++) begin : g_group
+    assign inbound_enable[g]  = g_socket[s].u_duo.u_bridge.u_power_mgr.g_group[g].u_it_gate.en;
+    assign outbound_enable[g] = g_socket[s].u_duo.u_bridge.u_power_mgr.g_group[g].u_ot_gate.en;
+  end
+  assign group_enable[s] = {outbound_enable, inbound_enable};
+  assign bridge_rst_n_tap[s] = rst_n && !bridge_reset[s];
+
+  tb_reset_mon #(
+      .SOCKET(s)
+  ) u_reset_mon (
+      .clk(clk),
+      .rst_n(bridge_rst_n_tap[s]),
+      .quiet(link_quiet[s]),
+      .req_in_credit(req_in_credit[s]),
+      .snp_in_credit(snp_in_credit[s]),
+      .rsp_in_credit(rsp_in_credit[s]),
+      .dat_in_credit(dat_in_credit[s]),
+      .req_out_valid(req_out_valid[s]),
+      .snp_out_valid(snp_out_valid[s]),
+      .rsp_out_valid(rsp_out_valid[s]),
+      .dat_out_valid(dat_out_valid[s]),
+      .tx_valid(tx_valid[s]),
+      .pm_req(pm_req[s]),
+      .pready(pready[s]),
+      .pslverr(pslverr[s]),
+      .irq(irq[s]),
+      .way_retain(way_retain[s]),
+      .req_in_valid(req_in_valid[s]),
+      .snp_in_valid(snp_in_valid[s]),
+      .rsp_in_valid(rsp_in_valid[s]),
+      .dat_in_valid(dat_in_valid[s]),
+      .req_out_credit(req_out_credit[s]),
+      .wb_out_credit(wb_out_credit[s]),
+      .snp_out_credit(snp_out_credit[s]),
+      .rsp_out_credit(rsp_out_credit[s]),
+      .dat_out_credit(dat_out_credit[s])
+  );
+end
+
+tb_power_mon u_power_mon (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bridge_rst_n(bridge_rst_n_tap),
+    .phy_power(int'(u_power.power)),
+    .phy_state(u_power.state),
+    .phy_timer(u_power.timer),
+    .exit_standby(u_power.exit_cycles[PM_STANDBY]),
+    .exit_sleep(u_power.exit_cycles[PM_SLEEP]),
+    .pm_req(pm_req),
+    .pm_ack(pm_ack),
+    .req_valid(req_in_valid),
+    .req(req_in),
+    .tx_valid(tx_valid),
+    .tx_data(tx_data),
+    .group_enable(group_enable)
+);
+
+// HELPERS
+int fresh_count = 0;
+
+function automatic line_addr_t fresh_line(int home);
+  fresh_count++;
+  return home_line(home, 30000 + fresh_count);
+endfunction
+
+task automatic wait_power(input int state, input int limit, input string what);
+  int waited;
+  waited = 0;
+  while (!(int'(u_power.power) == PhyLow && int'(u_power.state) == state)) begin
+    @(posedge clk);
+    if (++waited > limit) begin
+      show_link_summary();
+      show_error_log();
+      $fatal(1, "[%0d] %s: link not in power state %0d after %0d cycles", tb_cfg::now, what, state, limit);
+    end
+  end
+endtask
+
+task automatic expect_reg(input int s, input logic [11:0] addr, input logic [31:0] mask, input logic [31:0] value,
+                          input string name);
+  logic [31:0] data;
+  apb_read(s, addr, data);
+  if ((data & mask) !== (value & mask))
+    tb_error($sformatf("socket %0d: %s (%h) reads %h, expected %h under mask %h", s, name, addr, data, value, mask));
+endtask
+
+task automatic expect_slverr(input int s, input bit write, input logic [11:0] addr, input string why);
+  logic [31:0] data;
+  logic error;
+  apb_access(s, write, addr, 32'hFFFF_FFFF, data, error);
+  if (error !== 1'b1)
+    tb_error($sformatf("socket %0d: %s of %h completed without PSLVERR (%s)", s, write ? "write" : "read", addr, why));
+endtask
+
+typedef enum int {
+  COUNT_SLEEP,
+  COUNT_STANDBY,
+  COUNT_GROUP_ON,
+  COUNT_CYCLES
+} tb_count_e;
+
+function automatic longint monitor_count(int s, tb_count_e which);
+  case (which)
+    COUNT_SLEEP: return u_power_mon.bridge_sleep[s];
+    COUNT_STANDBY: return u_power_mon.bridge_standby[s];
+    COUNT_GROUP_ON: return u_power_mon.bridge_group_on[s];
+    default: return u_power_mon.bridge_cycles[s];
+  endcase
+endfunction
+
+// A counter is read while it runs, so the value must lie between the
+// monitor's counts at the start and at the end of the access.
+task automatic expect_counter(input int s, input logic [11:0] addr, input tb_count_e which, input string name);
+  logic [31:0] data;
+  longint low;
+  longint high;
+  low = monitor_count(s, which);
+  apb_read(s, addr, data);
+  high = monitor_count(s, which);
+
+  // The specification does not say whether the cycle in which phy_pm_ack
+  // first reports the state counts, so one cycle per entry may be missing.
+  if (which == COUNT_SLEEP) low -= u_power_mon.bridge_sleep_entries[s];
+  if (which == COUNT_STANDBY) low -= u_power_mon.bridge_standby_entries[s];
+  $display("socket %0d: %s reads %0d, testbench monitor %0d to %0d during the read", s, name, data, low, high);
+  if (longint'(data) < (low & 64'hFFFF_FFFF) || longint'(data) > (high & 64'hFFFF_FFFF))
+    tb_error($sformatf("socket %0d: %s reads %0d, the testbench counted %0d to %0d", s, name, data, low, high));
+endtask
+
+// No link went fatal.
+task automatic check_no_fatal(input string what);
+  logic [31:0] status;
+  logic [31:0] errors;
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h010, status);
+    apb_read(s, 12'h040, errors);
+    if (status[10:8] !== 3'b000 || errors[ERR_REPLAY_LIMIT] !== 1'b0 || errors[ERR_LINK_DOWN] !== 1'b0)
+      tb_error($sformatf("%s: socket %0d STATUS %h ERR_STATUS %h shows a fatal link error", what, s, status, errors));
+  end
+endtask
+
+function automatic longint replay_requests();
+  return u_mon01.replay_requests + u_mon10.replay_requests;
+endfunction
+
+// TEST SELECTION
+task automatic run_power_test(input string test, input int cycles);
+  case (test)
+    "pm_wake": test_pm_wake();
+    "pm_residency": test_pm_residency();
+    "replay_sleep_entry": test_replay_sleep_entry();
+    "pm_handshake_crc": test_pm_handshake_crc();
+    "lost_last_flit": test_lost_last_flit();
+    "reset_bridge_alone": test_reset_bridge_alone(cycles);
+    "link_down_drain": test_link_down_drain(cycles);
+    "regs": test_regs();
+    "retention_wake": test_retention_wake();
+    default: $fatal(1, "unknown test %s", test);
+  endcase
+endtask
+
+// WAKE OVERHEAD
+// Each socket offers single requests for fresh remote lines while the link
+// is in standby or in sleep. The monitor takes the cycles from the request
+// at the fabric port to its first flit at the PHY, minus the PHY exit time
+// still to run when the request was offered.
+task automatic test_pm_wake();
+  int states[2] = '{PM_STANDBY, PM_SLEEP};
+  int state;
+  int largest;
+  longint previous;
+  int tries;
+  u_power_mon.clear_wake();
+  u_power_mon.report = 1;
+  for (int k = 0; k < 2; k++) begin
+    state = states[k];
+    for (int s = 0; s < SOCKETS; s++)
+      for (int n = 0; n < 4; n++) begin
+        previous = u_power_mon.wake_samples[state];
+        tries = 0;
+        while (u_power_mon.wake_samples[state] == previous) begin
+          if (++tries > 6) begin
+            tb_error($sformatf("pm_wake: no request of socket %0d was offered in power state %0d in 6 tries", s, state));
+            break;
+          end
+          wait_power(state, 40000, "pm_wake");
+          repeat (tb_rng::below(state == PM_SLEEP ? 200 : 40)) @(posedge clk);
+          script(s, n, n % 2, fresh_line(1 - s));
+          run_script("wake request");
+        end
+      end
+  end
+  largest = u_power_mon.wake_max[PM_STANDBY] > u_power_mon.wake_max[PM_SLEEP] ? u_power_mon.wake_max[PM_STANDBY] :
+      u_power_mon.wake_max[PM_SLEEP];
+  $display("pm_wake: largest wake overhead %0d cycles (standby %0d over %0d requests, sleep %0d over %0d requests), target at most 8",
+           largest, u_power_mon.wake_max[PM_STANDBY], u_power_mon.wake_samples[PM_STANDBY], u_power_mon.wake_max[PM_SLEEP],
+           u_power_mon.wake_samples[PM_SLEEP]);
+  if (u_power_mon.wake_samples[PM_STANDBY] == 0 || u_power_mon.wake_samples[PM_SLEEP] == 0)
+    tb_error("pm_wake: a power state has no wake measurement");
+  if (largest > 8) tb_error($sformatf("pm_wake: wake overhead %0d cycles is above the 8-cycle target", largest));
+endtask
+
+// SLEEP RESIDENCY AND CLOCK ENABLES
+// Every 10,240 cycles the 16 agents of socket 0 read 32 fresh lines each,
+// homed at socket 1. The figures are taken over the ten periods after the
+// first.
+localparam int BurstPeriod = 10240;
+
+task automatic test_pm_residency();
+  real residency;
+  real enables[SOCKETS];
+  real worst;
+  for (int a = 0; a < REQUESTERS; a++) begin
+    agent(0, a).capacity = 64;
+    agent(0, a).max_out = 32;
+  end
+  for (int period = 0; period < 11; period++) begin
+    if (period == 1) u_power_mon.clear();
+    for (int a = 0; a < REQUESTERS; a++)
+      for (int j = 0; j < 32; j++) script(0, a, 0, home_line(1, 40000 + period * 512 + a * 32 + j));
+    repeat (BurstPeriod) @(posedge clk);
+    if (!all_idle()) tb_error($sformatf("pm_residency: the burst of period %0d did not finish within the period", period));
+  end
+  residency = 100.0 * real'(u_power_mon.sleep_cycles[0]) / real'(u_power_mon.cycles);
+  worst = 0.0;
+  for (int s = 0; s < SOCKETS; s++) begin
+    enables[s] = 100.0 * real'(u_power_mon.group_on[s]) / real'(16 * u_power_mon.cycles);
+    if (enables[s] > worst) worst = enables[s];
+  end
+  $display("pm_residency: sleep residency %6.2f %% (target at least 50 %%), tracker clock enables %6.2f %% (target at most 15 %%), over %0d cycles",
+           residency, worst, u_power_mon.cycles);
+  $display("pm_residency: clock enables %6.2f %% at socket 0, %6.2f %% at socket 1, standby %6.2f %% at socket 0",
+           enables[0], enables[1], 100.0 * real'(u_power_mon.standby_cycles[0]) / real'(u_power_mon.cycles));
+  if (residency < 50.0) tb_error($sformatf("pm_residency: sleep residency %0.2f %% is below the 50 %% target", residency));
+  if (worst > 15.0) tb_error($sformatf("pm_residency: tracker clock enables %0.2f %% are above the 15 %% target", worst));
+endtask
+
+// CRC ERRORS DURING SLEEP ENTRY
+// One variant per round, each armed when a socket sends LCTL_PM_REQ for sleep:
+//  0  the next idle flit of the other socket is corrupted
+//  1  the next idle flit of the requesting socket is corrupted
+//  2  two idle flits in both directions are corrupted
+//  3  the other socket gets a read at once and its next control flit is corrupted
+//  4  the requesting socket gets a read at once and its next control flit is corrupted
+task automatic arm_corruption(input int s, input int kind, input int count);
+  if (s == 0) begin
+    u_phy01.corrupt_kind = kind;
+    u_phy01.corrupt_ctl  = -1;
+    u_phy01.corrupt_left = count;
+  end else begin
+    u_phy10.corrupt_kind = kind;
+    u_phy10.corrupt_ctl  = -1;
+    u_phy10.corrupt_left = count;
+  end
+endtask
+
+function automatic int corruption_left();
+  return u_phy01.corrupt_left + u_phy10.corrupt_left;
+endfunction
+
+task automatic disarm_corruption();
+  u_phy01.corrupt_left = 0;
+  u_phy10.corrupt_left = 0;
+endtask
+
+task automatic wait_pm_req(input int target, output int initiator);
+  longint previous[SOCKETS];
+  int waited;
+  for (int s = 0; s < SOCKETS; s++) previous[s] = u_power_mon.ctl_sent[s][LCTL_PM_REQ];
+  waited = 0;
+  initiator = -1;
+  while (initiator < 0) begin
+    @(posedge clk);
+    for (int s = 0; s < SOCKETS; s++)
+      if (u_power_mon.ctl_sent[s][LCTL_PM_REQ] != previous[s]) begin
+        // When both ends ask, the lower socket number is the initiator.
+        if (u_power_mon.ctl_target[s][LCTL_PM_REQ] == target && initiator < 0) initiator = s;
+        previous[s] = u_power_mon.ctl_sent[s][LCTL_PM_REQ];
+      end
+    if (++waited > 40000) $fatal(1, "[%0d] no LCTL_PM_REQ for power state %0d in %0d cycles", tb_cfg::now, target, waited);
+  end
+endtask
+
+task automatic settle_and_read(input string what);
+  int waited;
+  waited = 0;
+  while (!(int'(u_power.power) == PhyLow || int'(u_power.power) == PhyActive) && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  repeat (1500) @(posedge clk);
+  $display("[%0d] %s: PHY power %0d in state %0d", tb_cfg::now, what, u_power.power, u_power.state);
+  check_no_fatal(what);
+  script(0, 2, 0, fresh_line(1));
+  script(1, 2, 1, fresh_line(0));
+  run_script({what, ", reads after"});
+endtask
+
+task automatic test_replay_sleep_entry();
+  int initiator;
+  int other;
+  longint requests0;
+  for (int round = 0; round < 10; round++) begin
+    int variant;
+    variant = round % 5;
+    script(0, 0, 0, fresh_line(1));
+    script(1, 0, 0, fresh_line(0));
+    run_script("traffic before sleep");
+    wait_pm_req(PM_SLEEP, initiator);
+    other = 1 - initiator;
+    requests0 = replay_requests();
+    case (variant)
+      0: arm_corruption(other, FLIT_IDLE, 1);
+      1: arm_corruption(initiator, FLIT_IDLE, 1);
+      2: begin
+        arm_corruption(0, FLIT_IDLE, 2);
+        arm_corruption(1, FLIT_IDLE, 2);
+      end
+      3: begin
+        arm_corruption(other, FLIT_CONTROL, 1);
+        script(other, 1, 0, fresh_line(initiator));
+      end
+      default: begin
+        arm_corruption(initiator, FLIT_CONTROL, 1);
+        script(initiator, 1, 0, fresh_line(other));
+      end
+    endcase
+    repeat (600) @(posedge clk);
+    if (corruption_left() != 0)
+      tb_error($sformatf("replay_sleep_entry round %0d: the armed flit was never sent", round));
+    if (replay_requests() == requests0)
+      tb_error($sformatf("replay_sleep_entry round %0d: the CRC error caused no replay request", round));
+    disarm_corruption();
+    run_script("read during sleep entry");
+    settle_and_read($sformatf("replay_sleep_entry round %0d variant %0d, socket %0d initiated", round, variant, initiator));
+  end
+  $display("replay_sleep_entry: %0d replay requests, %0d cycles in sleep", replay_requests(), phy_state_cycles[PM_SLEEP]);
+endtask
+
+// HANDSHAKE FLITS WITH CRC ERRORS
+// LCTL_PM_REQ and LCTL_PM_ACK occur on every entry. LCTL_PM_NAK and
+// LCTL_PM_WAKE need work that arrives during the handshake, so a read is
+// offered a few cycles after a request is seen, from either socket.
+task automatic test_pm_handshake_crc();
+  link_ctl_e kinds[4] = '{LCTL_PM_REQ, LCTL_PM_ACK, LCTL_PM_NAK, LCTL_PM_WAKE};
+  int delays[6] = '{0, 2, 5, 9, 14, 20};
+  int initiator;
+  longint previous;
+  int trial;
+  for (int k = 0; k < 4; k++) begin
+    previous = u_phy01.corrupted_ctl[kinds[k]] + u_phy10.corrupted_ctl[kinds[k]];
+    trial = 0;
+    while (u_phy01.corrupted_ctl[kinds[k]] + u_phy10.corrupted_ctl[kinds[k]] == previous) begin
+      if (trial == 36) begin
+        tb_error($sformatf("pm_handshake_crc: no %s flit was sent in %0d trials", kinds[k].name(), trial));
+        break;
+      end
+      u_phy01.corrupt_kind = FLIT_LINK;
+      u_phy01.corrupt_ctl  = kinds[k];
+      u_phy01.corrupt_left = 1;
+      u_phy10.corrupt_kind = FLIT_LINK;
+      u_phy10.corrupt_ctl  = kinds[k];
+      u_phy10.corrupt_left = 1;
+      script(0, 4, 0, fresh_line(1));
+      run_script("traffic before a handshake");
+      wait_pm_req(trial % 3 == 2 ? PM_SLEEP : PM_STANDBY, initiator);
+      if (kinds[k] == LCTL_PM_NAK || kinds[k] == LCTL_PM_WAKE) begin
+        repeat (delays[(trial / 2) % 6]) @(posedge clk);
+        script(trial % 2, 3, 0, fresh_line(1 - trial % 2));
+      end
+      repeat (400) @(posedge clk);
+      disarm_corruption();
+      run_script("handshake trial");
+      trial++;
+    end
+    settle_and_read($sformatf("pm_handshake_crc %s after %0d trials", kinds[k].name(), trial));
+  end
+  $display("pm_handshake_crc: corrupted REQ %0d, ACK %0d, NAK %0d, WAKE %0d; %0d replay requests",
+           u_phy01.corrupted_ctl[LCTL_PM_REQ] + u_phy10.corrupted_ctl[LCTL_PM_REQ],
+           u_phy01.corrupted_ctl[LCTL_PM_ACK] + u_phy10.corrupted_ctl[LCTL_PM_ACK],
+           u_phy01.corrupted_ctl[LCTL_PM_NAK] + u_phy10.corrupted_ctl[LCTL_PM_NAK],
+           u_phy01.corrupted_ctl[LCTL_PM_WAKE] + u_phy10.corrupted_ctl[LCTL_PM_WAKE], replay_requests());
+endtask
+
+// LOST LAST FLIT
+// The PHY drops a first-time sequenced flit that only idle flits follow as
+// far as it can see, in the data direction of a short read burst, three
+// times in each direction.
+// 20,000 cycles is far beyond the 128-cycle replay time-out, so a burst that
+// has not finished by then is taken as a hang.
+task automatic test_lost_last_flit();
+  int requester;
+  for (int direction = 0; direction < 2; direction++)
+    for (int round = 0; round < 3; round++) begin
+      requester = direction == 0 ? 0 : 1;
+      repeat (300) @(posedge clk);
+      if (direction == 0) begin
+        u_phy10.drop_before_idle = 1;
+        u_phy10.drop_idle_run = tb_phy_cfg::latency - 1;
+        u_phy10.drop_left = 1;
+      end else begin
+        u_phy01.drop_before_idle = 1;
+        u_phy01.drop_idle_run = tb_phy_cfg::latency - 1;
+        u_phy01.drop_left = 1;
+      end
+      for (int a = 0; a < 4 + round * 4; a++) script(requester, a, a % 3 == 0, fresh_line(1 - requester));
+      wait_idle(20000, $sformatf("lost_last_flit burst %0d from socket %0d", round, requester));
+      if (u_phy01.drop_left + u_phy10.drop_left != 0)
+        tb_error($sformatf("lost_last_flit: burst %0d from socket %0d left no flit to drop", round, requester));
+      u_phy01.drop_left = 0;
+      u_phy10.drop_left = 0;
+    end
+  $display("lost_last_flit: %0d flits dropped by the PHY, %0d replayed", u_phy01.dropped + u_phy10.dropped,
+           u_mon01.replayed + u_mon10.replayed);
+  check_no_fatal("lost_last_flit");
+endtask
+
+// BRIDGE-ONLY RESET
+// The platform side of the reset, as the socket's agents must do it before
+// the bridge leaves reset: credits toward the bridge restart, open
+// transactions with the bridge end, home snoops of the bridge count as
+// poisoned answers and the lines its proxy requests locked are released.
+// Called every cycle of the reset, because a proxy read that is waiting for
+// its snoop answers is released only once the answers are in.
+function automatic bit queued_request(int s, int a, int txn, bit writeback);
+  fab_req_t queue[$];
+  queue = fabric[s].req_queue[a];
+  foreach (queue[k]) if (int'(queue[k].txn) == txn && (queue[k].op == FREQ_WB) == writeback) return 1;
+  return 0;
+endfunction
+
+function automatic bit homed_here(int s, line_addr_t line);
+  socket_t home;
+  return tb_decode(line, home) && int'(home) == s;
+endfunction
+
+function automatic bit end_bridge_transactions(int s);
+  tb_fabric f;
+  int keys[$];
+  bit open;
+  f = fabric[s];
+  for (int a = 0; a < REQUESTERS; a++) f.req_credit[a] = 0;
+  f.snp_credit = 0;
+  f.rsp_credit = 0;
+  f.dat_credit = 0;
+  for (int c = 0; c < CLASSES; c++) begin
+    f.egress_owed[c] = f.egress_limit[c];
+    f.egress_held[c] = 0;
+    f.egress_hold[c] = 1;
+  end
+  f.rsp_queue.delete();
+  f.dat_queue.delete();
+  f.snp_queue.delete();
+
+  // home snoops
+  foreach (f.combine[key])
+    if (!f.combine[key].to_bridge && !f.combine[key].bridge_answered &&
+        (f.combine[key].snp.req_node != NODE_BRIDGE || f.combine[key].snp.self_snoop))
+      keys.push_back(key);
+  foreach (keys[k]) begin
+    f.combine[keys[k]].bridge_answered = 1;
+    f.snoop_answer(keys[k], 0, '0, 0, 1);
+  end
+
+  // proxy requests at the home agent
+  keys.delete();
+  foreach (f.home.ctx[tag]) if (f.home.ctx[tag].from_bridge && f.home.ctx[tag].phase != HOME_SNOOP) keys.push_back(tag);
+  foreach (keys[k]) f.home.release_line(keys[k]);
+  begin
+    tb_home_req_t waiting[$];
+    tb_home_go_t goes[$];
+    foreach (f.home.waiting[k]) if (!f.home.waiting[k].from_bridge) waiting.push_back(f.home.waiting[k]);
+    foreach (f.home.goes[k]) if (f.home.goes[k].rsp.dst != NODE_BRIDGE) goes.push_back(f.home.goes[k]);
+    f.home.waiting = waiting;
+    f.home.goes = goes;
+  end
+
+  // caching agents
+  for (int a = 0; a < REQUESTERS; a++) begin
+    tb_cache_agent ca;
+    tb_rsp_job_t acks[$];
+    line_addr_t lines[$];
+    ca = f.agent[a];
+    keys.delete();
+    foreach (ca.miss[txn]) if (!homed_here(s, ca.miss[txn].line) && !queued_request(s, a, txn, 0)) keys.push_back(txn);
+    foreach (keys[k]) ca.finish(keys[k], 1, "bridge reset");
+    foreach (ca.wb[line]) if (!homed_here(s, line) && !queued_request(s, a, int'(ca.wb[line].txn), 1)) lines.push_back(line);
+    foreach (lines[k]) begin
+      ca.wb_by_txn.delete(int'(ca.wb[lines[k]].txn));
+      ca.wb.delete(lines[k]);
+      ref_model.set_state(lines[k], ca.who, ST_I);
+    end
+    foreach (ca.acks[k]) if (ca.acks[k].rsp.dst != NODE_BRIDGE) acks.push_back(ca.acks[k]);
+    ca.acks = acks;
+  end
+
+  open = 0;
+  foreach (f.home.ctx[tag]) if (f.home.ctx[tag].from_bridge) open = 1;
+  foreach (f.combine[key]) if (f.combine[key].to_bridge) open = 1;
+  return open;
+endfunction
+
+// Agents 0 to 7 of each socket load and store lines of their own socket,
+// agents 8 to 15 only load lines of the other socket, so no dirty line
+// crosses the link and a lost link loses no written data.
+function automatic void split_traffic(int issue_pm, int budget);
+  line_addr_t pool[SOCKETS][$];
+  for (int s = 0; s < SOCKETS; s++) for (int k = 0; k < 24; k++) pool[s].push_back(shared_line(s, k));
+  for (int s = 0; s < SOCKETS; s++) begin
+    random_traffic(s, 0, 8, pool[s], issue_pm, 300, budget);
+    random_traffic(s, 8, 8, pool[1-s], issue_pm, 0, budget);
+  end
+endfunction
+
+task automatic reset_bridge_alone(input int s, input int cycles);
+  int held;
+  @(negedge clk);
+  bridge_reset[s] = 1;
+  for (int k = 0; k < SOCKETS; k++) link_up[k] = 0;
+  u_phy01.down = 1;
+  u_phy10.down = 1;
+  held = 0;
+  while (end_bridge_transactions(s) || held < cycles) begin
+    @(negedge clk);
+    held++;
+
+    // A flit may still leave in the cycle in which the fall is seen.
+    if (held == 1) for (int k = 0; k < SOCKETS; k++) link_quiet[k] = 1;
+    if (held > 5000) $fatal(1, "[%0d] socket %0d: transactions with the bridge still open after %0d reset cycles", tb_cfg::now, s, held);
+  end
+  void'(end_bridge_transactions(s));
+  for (int c = 0; c < CLASSES; c++) fabric[s].egress_hold[c] = 0;
+  bridge_reset[s] = 0;
+  $display("[%0d] socket %0d: bridge held in reset alone for %0d cycles", tb_cfg::now, s, held + 1);
+endtask
+
+task automatic test_reset_bridge_alone(input int cycles);
+  logic [31:0] status;
+  logic [31:0] errors;
+  logic [31:0] first;
+  int probe[4];  // agents of the accesses after the reset
+  longint probe_errors[4];
+  longint probe_done[4];
+  split_traffic(300, -1);
+  repeat (cycles) @(posedge clk);
+  tb_cfg::errors_allowed = 1;
+  tb_cfg::poison_allowed = 1;
+  stop_traffic();
+  reset_bridge_alone(1, 20);
+
+  // first cycle after the reset
+  // Requests queued before the reset still go out, so the checks use agents
+  // with nothing open.
+  for (int k = 0; k < 4; k++) begin
+    int s;
+    s = k < 3 ? 1 : 0;
+    probe[k] = 0;
+    while (probe[k] < REQUESTERS && (agent(s, probe[k]).miss.size() != 0 || agent(s, probe[k]).wb.size() != 0 ||
+                                     (k == 1 && probe[k] <= probe[0]) || (k == 2 && probe[k] <= probe[1])))
+      probe[k]++;
+    if (probe[k] == REQUESTERS) $fatal(1, "socket %0d: no idle agent after the bridge-only reset", s);
+    probe_errors[k] = agent(s, probe[k]).error_done;
+    probe_done[k] = agent(s, probe[k]).misses_done;
+  end
+  script(1, probe[0], 0, shared_line(0, 100));
+  script(1, probe[1], 0, shared_line(1, 101));
+  script(1, probe[2], 1, shared_line(1, 102));
+  script(0, probe[3], 0, shared_line(1, 103));
+  apb_read(1, 12'h010, status);
+  if (status[1] !== 1'b1) tb_error($sformatf("socket 1: STATUS %h in the first cycle after a bridge-only reset, expected isolated", status));
+  if (status[6:4] !== 3'b000) tb_error($sformatf("socket 1: STATUS %h shows the link up while isolated", status));
+  run_script("accesses while isolated");
+  for (int k = 0; k < 4; k++)
+    if (agent(k < 3 ? 1 : 0, probe[k]).error_done != probe_errors[k] + 1 ||
+        agent(k < 3 ? 1 : 0, probe[k]).misses_done != probe_done[k])
+      tb_error($sformatf("agent %0d/%0d: access %0d after the bridge-only reset did not end with an error",
+                         k < 3 ? 1 : 0, probe[k], k));
+  expect_reg(1, 12'h040, 32'h0F0, 32'h080, "ERR_STATUS after a bridge-only reset");
+  apb_read(1, 12'h044, first);
+  if (first[31] !== 1'b1 || first[3:0] !== ERR_ISOLATED)
+    tb_error($sformatf("socket 1: ERR_FIRST %h, expected ERR_ISOLATED", first));
+  if (irq[1] !== 1'b1) tb_error("socket 1: irq low while isolated");
+  apb_read(0, 12'h010, status);
+  apb_read(0, 12'h040, errors);
+  if (status[8] !== 1'b1 || errors[ERR_LINK_DOWN] !== 1'b1 || irq[0] !== 1'b1)
+    tb_error($sformatf("socket 0: STATUS %h ERR_STATUS %h irq %b after its peer's reset, expected link 0 fatal and ERR_LINK_DOWN",
+                       status, errors, irq[0]));
+
+  // The PHY trains again, and both transmitters must stay off. Socket 1
+  // may still hold copies of socket 0 lines that were granted while the
+  // link fell, so socket 0 now stores only to lines socket 1 never read.
+  u_phy01.down = 0;
+  u_phy10.down = 0;
+  for (int k = 0; k < SOCKETS; k++) link_up[k] = 1;
+  begin
+    line_addr_t pool[SOCKETS][$];
+    line_addr_t fresh[$];
+    for (int s = 0; s < SOCKETS; s++) for (int k = 0; k < 24; k++) pool[s].push_back(shared_line(s, k));
+    for (int k = 0; k < 24; k++) fresh.push_back(shared_line(0, 200 + k));
+    random_traffic(0, 0, 8, fresh, 100, 300, 30);
+    random_traffic(0, 8, 8, pool[1], 100, 0, 30);
+    random_traffic(1, 0, 8, pool[1], 100, 300, 30);
+    random_traffic(1, 8, 8, pool[0], 100, 0, 30);
+  end
+  wait_idle(tb_cfg::drain_limit, "traffic while isolated");
+  repeat (400) @(posedge clk);
+  for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
+  show_error_log();
+
+  // platform reset
+  for (int k = 0; k < SOCKETS; k++) link_quiet[k] = 0;
+  tb_cfg::errors_allowed = 0;
+  tb_cfg::poison_allowed = 0;
+  do_reset(1, 20);
+  fork
+    expect_reg(0, 12'h010, 32'h2, 32'h0, "STATUS in the first cycle after a platform reset");
+    expect_reg(1, 12'h010, 32'h2, 32'h0, "STATUS in the first cycle after a platform reset");
+  join
+  script(0, 0, 1, home_line(0, 2100));
+  script(1, 0, 1, home_line(1, 2100));
+  bring_up();
+  split_traffic(300, -1);
+  repeat (cycles) @(posedge clk);
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "traffic after the platform reset");
+endtask
+
+// LINK DOWN
+task automatic test_link_down_drain(input int cycles);
+  logic [31:0] status;
+  logic [31:0] errors;
+  logic [31:0] first;
+  logic [31:0] pending;
+  longint errors_before;
+  longint errors_after;
+  longint open;
+  longint start;
+  split_traffic(300, -1);
+  repeat (cycles) @(posedge clk);
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h040, 32'h1FE);
+  tb_cfg::errors_allowed = 1;
+  tb_cfg::poison_allowed = 1;
+  @(negedge clk);
+  for (int s = 0; s < SOCKETS; s++) link_up[s] = 0;
+  u_phy01.down = 1;
+  u_phy10.down = 1;
+  stop_traffic();
+  @(negedge clk);
+
+  // A flit may still leave in the cycle in which the fall is seen.
+  for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 1;
+  open = 0;
+  errors_before = 0;
+  for (int s = 0; s < SOCKETS; s++)
+    for (int a = 0; a < REQUESTERS; a++) begin
+      open += agent(s, a).miss.size();
+      errors_before += agent(s, a).error_done;
+    end
+  start = tb_cfg::now;
+  wait_idle(tb_cfg::drain_limit, "drain after link down");
+  errors_after = -errors_before;
+  for (int s = 0; s < SOCKETS; s++) for (int a = 0; a < REQUESTERS; a++) errors_after += agent(s, a).error_done;
+  $display("link_down_drain: %0d requests open at link down, %0d ended with an error, all done in %0d cycles (bound %0d)",
+           open, errors_after, tb_cfg::now - start, tb_cfg::request_bound);
+  if (open == 0 || errors_after == 0) tb_error("link_down_drain: no transaction was open at link down");
+  if (tb_cfg::now - start > tb_cfg::request_bound) tb_error("link_down_drain: the drain took longer than Treq");
+
+  // new requests for remote lines
+  errors_before = agent(0, 4).error_done + agent(1, 4).error_done;
+  script(0, 4, 0, fresh_line(1));
+  script(1, 4, 1, fresh_line(0));
+  run_script("requests after link down");
+  if (agent(0, 4).error_done + agent(1, 4).error_done - errors_before != 2)
+    tb_error("link_down_drain: a request for a remote line after link down did not end with an error");
+
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h010, status);
+    apb_read(s, 12'h040, errors);
+    apb_read(s, 12'h044, first);
+    apb_read(s, 12'h064, pending);
+    $display("socket %0d after link down: STATUS %h ERR_STATUS %h ERR_FIRST %h IRQ_STATUS %h irq %b", s, status, errors,
+             first, pending, irq[s]);
+    if (status[8] !== 1'b1) tb_error($sformatf("socket %0d: link 0 not fatal after link down", s));
+    if (errors[ERR_LINK_DOWN] !== 1'b1 || pending[ERR_LINK_DOWN] !== 1'b1 || irq[s] !== 1'b1)
+      tb_error($sformatf("socket %0d: ERR_LINK_DOWN not logged or no interrupt", s));
+    if (first[31] !== 1'b1 || first[3:0] !== ERR_LINK_DOWN || first[11:8] !== 4'd5)
+      tb_error($sformatf("socket %0d: ERR_FIRST %h, expected ERR_LINK_DOWN from link 0", s, first));
+  end
+  for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
+
+  // recovery
+  u_phy01.down = 0;
+  u_phy10.down = 0;
+  for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 0;
+  tb_cfg::errors_allowed = 0;
+  tb_cfg::poison_allowed = 0;
+  do_reset(1, 20);
+  bring_up();
+  split_traffic(300, -1);
+  repeat (cycles) @(posedge clk);
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "traffic after the platform reset");
+endtask
+
+// REGISTERS
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] mask;  // writable bits
+  logic [31:0] reset;
+  string name;
+} tb_reg_t;
+
+task automatic test_regs();
+  tb_reg_t fields[$];
+  logic [31:0] value;
+  logic [31:0] patterns[3] = '{32'hFFFF_FFFF, 32'hA5A5_A5A5, 32'h5A5A_5A5A};
+  line_addr_t line;
+  longint crc_injected;
+  fields.push_back('{12'h014, 32'h0000_FF01, 32'h1, "CTRL"});
+  fields.push_back('{12'h020, 32'h0000_FFFF, 32'h1, "ROTATE_QUANTUM"});
+  fields.push_back('{12'h024, 32'h0000_00FF, 32'h8, "REPLAY_LIMIT"});
+  fields.push_back('{12'h028, 32'h0000_00FF, 32'h10, "BI_PACK_TIMEOUT"});
+  fields.push_back('{12'h02C, 32'h0000_00FF, 32'h8, "FILTER_WAKE_DELAY"});
+  fields.push_back('{12'h030, 32'h0000_FFFF, 32'd64, "STANDBY_IDLE"});
+  fields.push_back('{12'h034, 32'h0000_FFFF, 32'd1024, "SLEEP_IDLE"});
+  fields.push_back('{12'h060, 32'h0000_01FE, 32'h0F0, "IRQ_ENABLE"});
+  for (int r = 0; r < ADDR_RANGES; r++) begin
+    fields.push_back('{12'h100 + 12'(16 * r), 32'h0FFF_FFFF, 32'h0, $sformatf("ADDR_BASE %0d", r)});
+    fields.push_back('{12'h104 + 12'(16 * r), 32'h0FFF_FFFF, 32'h0, $sformatf("ADDR_LIMIT %0d", r)});
+    fields.push_back('{12'h108 + 12'(16 * r), 32'h0000_0031, 32'h0, $sformatf("ADDR_ATTR %0d", r)});
+  end
+
+  // reset values, read from the first cycle after a platform reset
+  do_reset(1, 10);
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h010, value);
+    if (value[0] !== 1'b0 || value[1] !== 1'b0 || value[6:4] !== {2'b00, link_up[s]} || value[10:8] !== 3'b000 ||
+        value[21:16] !== 6'd0 || (value & ~32'h003F_0773) !== 0)
+      tb_error($sformatf("socket %0d: STATUS reads %h after reset", s, value));
+    expect_reg(s, 12'h000, '1, 32'h5346_5842, "ID");
+    expect_reg(s, 12'h004, '1, 32'h0001_0000, "VERSION");
+    expect_reg(s, 12'h008, '1, 32'h1040_4012, "BUILD");
+    expect_reg(s, 12'h00C, '1, 32'(s), "SOCKET");
+    foreach (fields[k]) expect_reg(s, fields[k].addr, '1, fields[k].reset, fields[k].name);
+    expect_reg(s, 12'h040, '1, 32'h0, "ERR_STATUS");
+    expect_reg(s, 12'h044, '1, 32'h0, "ERR_FIRST");
+    expect_reg(s, 12'h048, '1, 32'h0, "ERR_ADDR_LO");
+    expect_reg(s, 12'h04C, '1, 32'h0, "ERR_ADDR_HI");
+    expect_reg(s, 12'h050, '1, 32'h0, "ERR_COUNT");
+    expect_reg(s, 12'h054, '1, 32'h0, "CRC_COUNT");
+    expect_reg(s, 12'h064, '1, 32'h0, "IRQ_STATUS");
+    expect_counter(s, 12'h20C, COUNT_SLEEP, "LINK_SLEEP after reset");
+    expect_counter(s, 12'h210, COUNT_STANDBY, "LINK_STANDBY after reset");
+    expect_counter(s, 12'h280, COUNT_GROUP_ON, "GROUP_ON after reset");
+    expect_counter(s, 12'h284, COUNT_CYCLES, "CYCLES after reset");
+
+    // The counters of the link's data slots are not built and answer with an error.
+    expect_slverr(s, 0, 12'h200, "LINK_DATA_FIRST is not built");
+    expect_slverr(s, 0, 12'h204, "LINK_SLOTS is not built");
+    expect_slverr(s, 0, 12'h208, "LINK_REPLAYED is not built");
+    for (int addr = 12'h220; addr <= 12'h250; addr += 4) expect_slverr(s, 0, 12'(addr), "no link 1 or 2 in duo");
+    expect_slverr(s, 0, 12'h011, "unaligned");
+    expect_slverr(s, 1, 12'h016, "unaligned");
+    expect_slverr(s, 0, 12'h018, "unlisted");
+    expect_slverr(s, 0, 12'h038, "unlisted");
+    expect_slverr(s, 0, 12'h058, "unlisted");
+    expect_slverr(s, 0, 12'h068, "unlisted");
+    expect_slverr(s, 0, 12'h180, "no range 8");
+    expect_slverr(s, 0, 12'h288, "unlisted");
+    expect_slverr(s, 1, 12'hFFC, "unlisted");
+
+    // an erroring write to CTRL's word changes nothing
+    expect_reg(s, 12'h014, '1, 32'h1, "CTRL after an unaligned write");
+
+    // RO registers ignore writes without an error
+    apb_write(s, 12'h000, 32'h0);
+    apb_write(s, 12'h010, 32'hFFFF_FFFF);
+    apb_write(s, 12'h044, 32'hFFFF_FFFF);
+    apb_write(s, 12'h064, 32'hFFFF_FFFF);
+    expect_reg(s, 12'h000, '1, 32'h5346_5842, "ID after a write");
+    expect_reg(s, 12'h044, '1, 32'h0, "ERR_FIRST after a write");
+    expect_reg(s, 12'h064, '1, 32'h0, "IRQ_STATUS after a write");
+
+    // every writable field
+    foreach (fields[k]) begin
+      foreach (patterns[p]) begin
+        apb_write(s, fields[k].addr, patterns[p]);
+        expect_reg(s, fields[k].addr, '1, patterns[p] & fields[k].mask, fields[k].name);
+      end
+      apb_write(s, fields[k].addr, 32'h0);
+      expect_reg(s, fields[k].addr, '1, 32'h0, fields[k].name);
+      apb_write(s, fields[k].addr, fields[k].reset);
+      expect_reg(s, fields[k].addr, '1, fields[k].reset, fields[k].name);
+    end
+    if (irq[s] !== 1'b0) tb_error($sformatf("socket %0d: irq raised by register writes", s));
+  end
+
+  // counters against the monitors over a run with idle gaps and CRC errors
+  bring_up();
+  crc_injected = u_phy01.corrupted[FLIT_CONTROL] + u_phy01.corrupted[FLIT_DATA];
+  for (int round = 0; round < 3; round++) begin
+    u_phy01.corrupt_kind = FLIT_CONTROL;
+    u_phy01.corrupt_ctl = -1;
+    u_phy01.corrupt_left = 1;
+    for (int a = 0; a < 8; a++) begin
+      script(0, a, a % 2, fresh_line(1));
+      script(1, a, 0, fresh_line(0));
+    end
+    run_script("register run traffic");
+    repeat (round == 0 ? 300 : 1500) @(posedge clk);
+  end
+  crc_injected = u_phy01.corrupted[FLIT_CONTROL] + u_phy01.corrupted[FLIT_DATA] - crc_injected;
+  if (crc_injected == 0) tb_error("regs: no CRC error was injected");
+  wait_power(PM_SLEEP, 40000, "regs");
+  for (int s = 0; s < SOCKETS; s++) begin
+    expect_counter(s, 12'h20C, COUNT_SLEEP, "LINK_SLEEP");
+    expect_counter(s, 12'h210, COUNT_STANDBY, "LINK_STANDBY");
+    expect_counter(s, 12'h280, COUNT_GROUP_ON, "GROUP_ON");
+    expect_counter(s, 12'h284, COUNT_CYCLES, "CYCLES");
+    expect_reg(s, 12'h010, 32'h0003_0000, 32'h0002_0000, "STATUS.link_pm in sleep");
+  end
+  $display("regs: testbench link monitors, link 0->1 %0d first-time data flits, %0d slots, %0d replayed; link 1->0 %0d, %0d, %0d",
+           u_mon01.data_first, u_mon01.slots, u_mon01.replayed, u_mon10.data_first, u_mon10.slots, u_mon10.replayed);
+  expect_reg(1, 12'h054, '1, 32'(crc_injected), "CRC_COUNT");
+  expect_reg(0, 12'h054, '1, 32'h0, "CRC_COUNT");
+  expect_reg(1, 12'h040, 32'h1FE, 32'h008, "ERR_STATUS after CRC errors");
+  expect_reg(1, 12'h044, '1, 32'h0, "ERR_FIRST after CRC errors only");
+  expect_reg(1, 12'h050, '1, 32'h0, "ERR_COUNT after CRC errors only");
+  if (irq[1] !== 1'b0) tb_error("socket 1: irq for ERR_CRC, which is not enabled");
+
+  // interrupt of an injected error
+  apb_write(0, 12'h060, 32'h0F2);
+  line = unmapped_line(77);
+  script(0, 5, 0, line);
+  run_script("unmapped read");
+  repeat (4) @(posedge clk);
+  expect_reg(0, 12'h040, 32'h1FE, 32'h002, "ERR_STATUS after an unmapped read");
+  expect_reg(0, 12'h044, 32'h8000_0F0F, 32'h8000_0001, "ERR_FIRST after an unmapped read");
+  expect_reg(0, 12'h048, '1, line[31:0], "ERR_ADDR_LO");
+  expect_reg(0, 12'h04C, '1, {22'd0, line[41:32]}, "ERR_ADDR_HI");
+  expect_reg(0, 12'h050, '1, 32'h1, "ERR_COUNT");
+  expect_reg(0, 12'h064, '1, 32'h002, "IRQ_STATUS");
+  if (irq[0] !== 1'b1) tb_error("socket 0: no interrupt for an enabled ERR_UNMAPPED");
+  apb_write(0, 12'h040, 32'h002);
+  repeat (2) @(posedge clk);
+  if (irq[0] !== 1'b0) tb_error("socket 0: irq still high after ERR_STATUS was cleared");
+  expect_reg(0, 12'h040, '1, 32'h0, "ERR_STATUS after the clear");
+  expect_reg(0, 12'h044, 32'h8000_0000, 32'h0, "ERR_FIRST.valid after the clear");
+  expect_reg(0, 12'h050, '1, 32'h1, "ERR_COUNT after the clear");
+  apb_write(0, 12'h060, 32'h0F0);
+  apb_write(1, 12'h040, 32'h008);
+  expect_reg(1, 12'h040, '1, 32'h0, "ERR_STATUS after the clear");
+endtask
+
+// RETENTION WAKE
+// Each round exports lines of one fresh filter set of socket 1 while its
+// ways leave retention. Socket 0 reads line A, and d cycles later socket 1
+// reads A (a lookup of the waking way) and socket 0 reads line B of the same
+// set. Socket 1 then takes both lines back with RdOwn, which empties the
+// ways again.
+task automatic test_retention_wake();
+  int offsets[8] = '{0, 2, 4, 7, 11, 16, 30, 45};
+  line_addr_t a_line;
+  line_addr_t b_line;
+  logic [FILTER_WAYS-1:0] seen;
+  for (int s = 0; s < SOCKETS; s++)
+    if (way_retain[s] !== '1) tb_error($sformatf("socket %0d: filter_way_retain %h with an empty filter", s, way_retain[s]));
+  for (int round = 0; round < 16; round++) begin
+    int set;
+    int offset;
+    set = 100 + round;
+    offset = offsets[round % 8];
+    if (round == 8) apb_write(1, 12'h02C, 32'd40);
+    a_line = set_line(1, set, 1);
+    b_line = set_line(1, set, 2);
+    script(0, 0, 0, a_line);
+    repeat (offset) @(posedge clk);
+    script(1, 0, 0, a_line);
+    script(0, 1, round % 2, b_line);
+    seen = '1;
+    while (!all_idle()) begin
+      @(posedge clk);
+      seen &= way_retain[1];
+    end
+    if (seen[0] !== 1'b0 || seen[1] !== 1'b0)
+      tb_error($sformatf("round %0d: ways 0 and 1 of socket 1 were not both taken out of retention (%h)", round, seen));
+    script(1, 1, 1, a_line);
+    script(1, 2, 1, b_line);
+    run_script("lines taken back");
+    repeat (20) @(posedge clk);
+    if (way_retain[1] !== '1)
+      tb_error($sformatf("round %0d: filter_way_retain of socket 1 is %h with no line exported", round, way_retain[1]));
+    if (way_retain[0] !== '1) tb_error($sformatf("round %0d: filter_way_retain of socket 0 is %h", round, way_retain[0]));
+  end
+  apb_write(1, 12'h02C, 32'd8);
+endtask
