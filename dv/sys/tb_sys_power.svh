@@ -169,6 +169,8 @@ task automatic run_power_test(input string test, input int cycles);
     "link_down_drain": test_link_down_drain(cycles);
     "regs": test_regs();
     "retention_wake": test_retention_wake();
+    "split_mix": test_split_mix(cycles);
+    "split_mix_reset": test_split_mix_reset(cycles);
     default: $fatal(1, "unknown test %s", test);
   endcase
 endtask
@@ -526,6 +528,23 @@ function automatic void split_traffic(int issue_pm, int budget);
   end
 endfunction
 
+// The traffic of the reset tests without a fault, as a reference for them.
+task automatic test_split_mix(input int cycles);
+  split_traffic(300, -1);
+  repeat (cycles) @(posedge clk);
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "split traffic");
+endtask
+
+// The same with a platform reset between two phases, as a reference for
+// the recovery phase of the reset tests.
+task automatic test_split_mix_reset(input int cycles);
+  test_split_mix(cycles);
+  do_reset(1, 20);
+  bring_up();
+  test_split_mix(cycles);
+endtask
+
 task automatic reset_bridge_alone(input int s, input int cycles);
   int held;
   @(negedge clk);
@@ -564,23 +583,26 @@ task automatic test_reset_bridge_alone(input int cycles);
 
   // first cycle after the reset
   // Requests queued before the reset still go out, so the checks use agents
-  // with nothing open.
-  for (int k = 0; k < 4; k++) begin
-    int s;
-    s = k < 3 ? 1 : 0;
-    probe[k] = 0;
-    while (probe[k] < REQUESTERS && (agent(s, probe[k]).miss.size() != 0 || agent(s, probe[k]).wb.size() != 0 ||
-                                     (k == 1 && probe[k] <= probe[0]) || (k == 2 && probe[k] <= probe[1])))
-      probe[k]++;
-    if (probe[k] == REQUESTERS) $fatal(1, "socket %0d: no idle agent after the bridge-only reset", s);
-    probe_errors[k] = agent(s, probe[k]).error_done;
-    probe_done[k] = agent(s, probe[k]).misses_done;
-  end
-  script(1, probe[0], 0, shared_line(0, 100));
-  script(1, probe[1], 0, shared_line(1, 101));
-  script(1, probe[2], 1, shared_line(1, 102));
-  script(0, probe[3], 0, shared_line(1, 103));
-  apb_read(1, 12'h010, status);
+  // with nothing open, waiting for one where needed.
+  fork
+    apb_read(1, 12'h010, status);
+    for (int k = 0; k < 4; k++) begin
+      int s;
+      int waited;
+      s = k < 3 ? 1 : 0;
+      waited = 0;
+      do begin
+        probe[k] = k == 1 || k == 2 ? probe[k-1] + 1 : 0;
+        while (probe[k] < REQUESTERS && (agent(s, probe[k]).miss.size() != 0 || agent(s, probe[k]).wb.size() != 0))
+          probe[k]++;
+        if (probe[k] == REQUESTERS) @(posedge clk);
+        if (++waited > 5000) $fatal(1, "socket %0d: no idle agent after the bridge-only reset", s);
+      end while (probe[k] == REQUESTERS);
+      probe_errors[k] = agent(s, probe[k]).error_done;
+      probe_done[k] = agent(s, probe[k]).misses_done;
+      script(s, probe[k], k == 2, shared_line(k == 1 || k == 2 ? 1 : 1 - s, 100 + k));
+    end
+  join
   if (status[1] !== 1'b1) tb_error($sformatf("socket 1: STATUS %h in the first cycle after a bridge-only reset, expected isolated", status));
   if (status[6:4] !== 3'b000) tb_error($sformatf("socket 1: STATUS %h shows the link up while isolated", status));
   run_script("accesses while isolated");
