@@ -536,8 +536,7 @@ task automatic test_split_mix(input int cycles);
   wait_idle(tb_cfg::drain_limit, "split traffic");
 endtask
 
-// The same with a platform reset between two phases, as a reference for
-// the recovery phase of the reset tests.
+// The same with a platform reset between two phases.
 task automatic test_split_mix_reset(input int cycles);
   test_split_mix(cycles);
   do_reset(1, 20);
