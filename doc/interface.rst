@@ -184,7 +184,7 @@ port                   dir  width  description
 ``apb_paddr``          in   12     byte address
 ``apb_pwdata``         in   32     write data
 ``apb_prdata``         out  32     read data, valid in the access phase
-``apb_pready``         out  1      high in every cycle out of reset, so accesses have no wait states
+``apb_pready``         out  1      asserted in the second cycle of the access phase, so every access has one wait state
 ``apb_pslverr``        out  1      error on an unmapped or unaligned address, in the access phase
 ``irq``                out  1      level interrupt, OR of ``IRQ_STATUS``
 ``filter_way_retain``  out  16     way ``w`` of the sharer filter is empty and may be held in retention
@@ -1424,7 +1424,7 @@ BUILD                          31:24 filter ways           RO    16
 SOCKET                 0x00C   1:0 socket                  RO    strap          ``socket_id``
 STATUS                 0x010   0 filter_ready              RO    0              filter reset sweep finished
 STATUS                         1 isolated                  RO    see text       set by a bridge-only reset, cleared only by a platform reset
-STATUS                         6:4 link_up                 RO    0              ``phy_link_up`` per link
+STATUS                         6:4 link_up                 RO    port           ``phy_link_up`` per link
 STATUS                         10:8 link_fatal             RO    0              fatal link error per link
 STATUS                         21:16 link_pm               RO    0              ``pm_state_e`` of link ``l`` in bits 17+2l:16+2l 
 CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep
@@ -1494,9 +1494,8 @@ Measuring the targets
 The targets are those of the requirements. ``make test`` measures them with
 testbench monitors on the top-level ports and the PHY model, independent of the
 bridge's own counters, and the test reports the figure with the name of the
-test. The system tests of the power targets are not yet in the list. The link
-testbench measures sleep residency and the wake overhead at link level
-(``link/pm_residency_bursty``, ``link/pm_wake_fabric``).
+test. The link testbench also measures sleep residency and the wake overhead at
+link level (``link/pm_residency_bursty``, ``link/pm_wake_fabric``).
 
 .. list-table::
    :header-rows: 1
@@ -1522,16 +1521,16 @@ testbench measures sleep residency and the wake overhead at link level
      - at least 50 %
      - cycles in sleep over all cycles, with the PHY times of the section on
        power
-     - ``sys/pm_residency`` (not yet written)
+     - ``sys/pm_residency``
    * - tracker clock enables at that load
      - at most 15 %
      - enabled group-cycles over all group-cycles
-     - ``sys/pm_residency`` (not yet written)
+     - ``sys/pm_residency``
    * - wake overhead
      - at most 8 cycles
      - request at the fabric port to its first flit at the PHY, minus the PHY's
        exit time
-     - ``sys/pm_wake`` (not yet written)
+     - ``sys/pm_wake``
 
 Link slot efficiency follows the memory-bandwidth-efficiency measure of the
 thesis The Microcode Level Timeslicing Processor Architecture (section 1.2),

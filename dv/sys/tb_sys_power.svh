@@ -772,10 +772,8 @@ task automatic test_regs();
     expect_counter(s, 12'h280, COUNT_GROUP_ON, "GROUP_ON after reset");
     expect_counter(s, 12'h284, COUNT_CYCLES, "CYCLES after reset");
 
-    // The counters of the link's data slots are not built and answer with an error.
-    expect_slverr(s, 0, 12'h200, "LINK_DATA_FIRST is not built");
-    expect_slverr(s, 0, 12'h204, "LINK_SLOTS is not built");
-    expect_slverr(s, 0, 12'h208, "LINK_REPLAYED is not built");
+    expect_reg(s, 12'h200, '1, 32'h0, "LINK_DATA_FIRST after reset");
+    expect_reg(s, 12'h208, '1, 32'h0, "LINK_REPLAYED after reset");
     for (int addr = 12'h220; addr <= 12'h250; addr += 4) expect_slverr(s, 0, 12'(addr), "no link 1 or 2 in duo");
     expect_slverr(s, 0, 12'h011, "unaligned");
     expect_slverr(s, 1, 12'h016, "unaligned");
@@ -839,6 +837,21 @@ task automatic test_regs();
   end
   $display("regs: testbench link monitors, link 0->1 %0d first-time data flits, %0d slots, %0d replayed; link 1->0 %0d, %0d, %0d",
            u_mon01.data_first, u_mon01.slots, u_mon01.replayed, u_mon10.data_first, u_mon10.slots, u_mon10.replayed);
+  // The monitors see every flit on the wire, so the data and replay counts
+  // agree exactly. Their slot count also runs in standby and sleep, which
+  // LINK_SLOTS leaves out, so it only bounds the register.
+  expect_reg(0, 12'h200, '1, 32'(u_mon01.data_first), "LINK_DATA_FIRST");
+  expect_reg(1, 12'h200, '1, 32'(u_mon10.data_first), "LINK_DATA_FIRST");
+  expect_reg(0, 12'h208, '1, 32'(u_mon01.replayed), "LINK_REPLAYED");
+  expect_reg(1, 12'h208, '1, 32'(u_mon10.replayed), "LINK_REPLAYED");
+  for (int s = 0; s < SOCKETS; s++) begin
+    longint first_sent = s == 0 ? u_mon01.data_first : u_mon10.data_first;
+    longint wire_slots = s == 0 ? u_mon01.slots : u_mon10.slots;
+    apb_read(s, 12'h204, value);
+    if (value < first_sent || value > wire_slots)
+      tb_error($sformatf("socket %0d: LINK_SLOTS %0d outside %0d (data flits) to %0d (monitor slots)", s, value,
+                         first_sent, wire_slots));
+  end
   expect_reg(1, 12'h054, '1, 32'(crc_injected), "CRC_COUNT");
   expect_reg(0, 12'h054, '1, 32'h0, "CRC_COUNT");
   expect_reg(1, 12'h040, 32'h1FE, 32'h008, "ERR_STATUS after CRC errors");
