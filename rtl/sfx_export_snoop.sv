@@ -399,7 +399,6 @@ module sfx_export_snoop
     filter.req_addr  = filter_ctx.addr;
     filter.req_way   = filter_ctx.way;
     filter.req_pin   = pin_of(filter_sel[CTX_W-1:0]);
-    filter.req_pin_to = '0;
     filter.req_entry = filter_ctx.entry;
     filter.req_entry.tag = filter_ctx.addr[LINE_W-1:FILTER_SET_W];
     filter.req_entry.presence = filter_ctx.left;
@@ -409,6 +408,12 @@ module sfx_export_snoop
       filter.req_entry.owner_valid = 1'b0;
     end
   end
+
+  // no pin moves
+  assign filter.move_valid  = 1'b0;
+  assign filter.move_addr   = '0;
+  assign filter.move_pin    = '0;
+  assign filter.move_pin_to = '0;
 
   assign filter_accept = filter.req_valid && filter.req_ready;
 

@@ -30,6 +30,7 @@ module sfx_in_req_entries
     output logic       [  IN_INDEX_W:0] fab_job_sel,
     output logic       [  IN_INDEX_W:0] write_sel,
     output logic       [  IN_INDEX_W:0] check_sel,
+    output logic       [  IN_INDEX_W:0] move_sel,
 
     // ALLOCATION
     input logic alloc_valid,
@@ -77,6 +78,7 @@ module sfx_in_req_entries
     input in_buffer_e                   link_done_buffer,
     input logic       [ IN_INDEX_W-1:0] link_done_index,
     input logic                         move_valid,
+    input logic                         move_stall,        // offered and not taken
     input logic       [ IN_INDEX_W-1:0] move_req_index,
 
     // FILTER
@@ -149,6 +151,7 @@ module sfx_in_req_entries
   logic [IN_ENTRIES-1:0] want_fab_job;
   logic [IN_ENTRIES-1:0] want_filter_write;
   logic [IN_ENTRIES-1:0] want_filter_check;
+  logic [IN_ENTRIES-1:0] want_filter_move;
   logic [IN_ENTRIES-1:0] is_done;
 
   logic [IN_ENTRIES-1:0] is_free;
@@ -167,10 +170,11 @@ module sfx_in_req_entries
                                         st == RQ_WB_PULL || st == RQ_WB_COMP);
       want_send[i] = st == RQ_RD_SEND;
       want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
-      want_filter_write[i] = (st == RQ_RD_MOVE) ||
-                             (entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_RELEASE ||
-                                                    st == RQ_WB_WRITE || st == RQ_WB_CANCEL_WRITE));
+      want_filter_write[i] = entry_q[i].pinned &&
+                             (st == RQ_RD_ERR_RELEASE || st == RQ_WB_RELEASE ||
+                              st == RQ_WB_WRITE || st == RQ_WB_CANCEL_WRITE);
       want_filter_check[i] = st == RQ_WB_CHECK || st == RQ_WB_RECHECK;
+      want_filter_move[i] = st == RQ_RD_MOVE;
       is_done[i] = st == RQ_DONE;
       cam_valid[i] = entry_q[i].in_cam;
       cam_has_next[i] = entry_q[i].has_next;
@@ -199,6 +203,7 @@ module sfx_in_req_entries
     PORT_FAB_JOB,
     PORT_WRITE,
     PORT_CHECK,
+    PORT_MOVE,
     PORTS
   } port_e;
 
@@ -215,6 +220,7 @@ module sfx_in_req_entries
   assign fab_job_sel  = rotate(want_fab_job, pointer_q[PORT_FAB_JOB]);
   assign write_sel    = rotate(want_filter_write, pointer_q[PORT_WRITE]);
   assign check_sel    = rotate(want_filter_check, pointer_q[PORT_CHECK]);
+  assign move_sel     = rotate(want_filter_move, pointer_q[PORT_MOVE]);
   assign done_sel     = lowest(is_done);
 
   always_comb begin
@@ -232,12 +238,15 @@ module sfx_in_req_entries
     granted_index[PORT_WRITE]    = filter_index;
     granted[PORT_CHECK]          = filter_accept && !filter_is_write;
     granted_index[PORT_CHECK]    = filter_index;
+    granted[PORT_MOVE]           = move_valid;
+    granted_index[PORT_MOVE]     = move_req_index;
     stalled                      = '0;
     stalled[PORT_FAB_REQ]        = fab_req_sel[IN_INDEX_W] && !fab_req_ready;
     stalled[PORT_LINK_RSP]       = req_link_rsp && !link_rsp_ready;
     stalled[PORT_FAB_JOB]        = fab_job_sel[IN_INDEX_W] && !fab_job_ready;
     stalled[PORT_WRITE]          = filter_stall && filter_is_write;
     stalled[PORT_CHECK]          = filter_stall && !filter_is_write;
+    stalled[PORT_MOVE]           = move_stall;
   end
 
   always_ff @(posedge clk) begin

@@ -78,6 +78,7 @@ module sfx_in_tracker
   logic             [    IN_INDEX_W:0] fab_job_sel;
   logic             [    IN_INDEX_W:0] write_sel;
   logic             [    IN_INDEX_W:0] check_sel;
+  logic             [    IN_INDEX_W:0] move_sel;
   logic                                snoop_report_push;
   self_snoop_data_t                    snoop_report;
 
@@ -102,6 +103,7 @@ module sfx_in_tracker
   logic                                req_retire_valid;
   logic             [  IN_INDEX_W-1:0] req_retire_index;
   logic                                move_valid;
+  logic                                move_stall;
   logic             [  IN_INDEX_W-1:0] move_req_index;
   logic             [ ACK_INDEX_W-1:0] move_ack_index;
 
@@ -397,22 +399,15 @@ module sfx_in_tracker
   end
 
   always_comb begin
-    filter.req_valid  = 1'b0;
-    filter.req_op     = FOP_CHECK;
-    filter.req_addr   = filter_entry_sel.addr;
-    filter.req_way    = filter_entry_sel.way;
-    filter.req_entry  = write_value;
-    filter.req_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(filter_index);
-    filter.req_pin_to = '0;
+    filter.req_valid = 1'b0;
+    filter.req_op    = FOP_CHECK;
+    filter.req_addr  = filter_entry_sel.addr;
+    filter.req_way   = filter_entry_sel.way;
+    filter.req_entry = write_value;
+    filter.req_pin   = PIN_W'(PIN_IN_BASE) + PIN_W'(filter_index);
     if (req_filter_op) begin
-      // an unpinned request entry moves to the CompAck table without a filter access
-      filter.req_valid = !(filter_is_write && filter_entry_sel.state == RQ_RD_MOVE &&
-                           !filter_entry_sel.pinned);
-      filter.req_op = !filter_is_write ? FOP_CHECK :
-                      (filter_entry_sel.state == RQ_RD_MOVE) ? FOP_MOVE : FOP_WRITE;
-      if (filter.req_op == FOP_MOVE) begin
-        filter.req_pin_to = PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index);
-      end
+      filter.req_valid = 1'b1;
+      filter.req_op    = filter_is_write ? FOP_WRITE : FOP_CHECK;
     end else if (ack_write_valid) begin
       filter.req_valid = 1'b1;
       filter.req_op    = FOP_WRITE;
@@ -423,7 +418,7 @@ module sfx_in_tracker
     end
   end
 
-  assign filter_accept   = req_filter_op && (!filter.req_valid || filter.req_ready);
+  assign filter_accept   = req_filter_op && filter.req_ready;
   assign ack_write_ready = !req_filter_op && filter.req_ready;
   assign filter_stall    = filter.req_valid && !filter.req_ready;
 
@@ -443,9 +438,24 @@ module sfx_in_tracker
     end
   end
 
-  assign move_valid     = filter_accept && filter_is_write && filter_entry_sel.state == RQ_RD_MOVE;
-  assign move_req_index = filter_index;
-  assign move_ack_index = filter_entry_sel.ack_index;
+  // PIN MOVES
+  // a selected entry is read field by field, so some bits stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_entry_t move_entry_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign move_req_index = move_sel[IN_INDEX_W-1:0];
+  assign move_entry_sel = entry_q[move_req_index];
+  assign move_ack_index = move_entry_sel.ack_index;
+
+  // an unpinned request entry moves to the CompAck table without a filter access
+  assign filter.move_valid  = move_sel[IN_INDEX_W] && move_entry_sel.pinned;
+  assign filter.move_addr   = move_entry_sel.addr;
+  assign filter.move_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(move_req_index);
+  assign filter.move_pin_to = PIN_W'(PIN_ACK_BASE) + PIN_W'(move_ack_index);
+
+  assign move_valid = move_sel[IN_INDEX_W] && (!move_entry_sel.pinned || filter.move_ready);
+  assign move_stall = filter.move_valid && !filter.move_ready;
 
   logic                  filter_rsp_mine;
   logic [IN_INDEX_W-1:0] filter_rsp_index;
@@ -671,6 +681,7 @@ module sfx_in_tracker
       .fab_job_sel        (fab_job_sel),
       .write_sel          (write_sel),
       .check_sel          (check_sel),
+      .move_sel           (move_sel),
       .alloc_valid        (alloc_valid),
       .alloc_index        (alloc_index),
       .alloc_msg          (alloc_msg),
@@ -708,6 +719,7 @@ module sfx_in_tracker
       .link_done_buffer   (link_done_buffer),
       .link_done_index    (link_done_index),
       .move_valid         (move_valid),
+      .move_stall         (move_stall),
       .move_req_index     (move_req_index),
       .filter_accept      (filter_accept),
       .filter_stall       (filter_stall && req_filter_op),

@@ -15,7 +15,7 @@ module sfx_sharer_filter
     output err_event_t                   err
 );
 
-  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;  // FOP_MOVE destination that drops the pin
+  localparam logic [PIN_W-1:0] PIN_RELEASE = '1;  // move destination that drops the pin
   localparam int READ_PORTS = 4;
   localparam int RP_CHECK = 0;
   localparam int RP_FROM = 1;
@@ -108,10 +108,10 @@ module sfx_sharer_filter
   logic prefer_xs_q;  // array round robin
   logic move_prefer_xs_q;
 
-  assign xs_array = xs.req_valid && xs.req_op != FOP_MOVE;
-  assign it_array = it.req_valid && it.req_op != FOP_MOVE;
-  assign xs_move = xs.req_valid && xs.req_op == FOP_MOVE;
-  assign it_move = it.req_valid && it.req_op == FOP_MOVE;
+  assign xs_array = xs.req_valid;
+  assign it_array = it.req_valid;
+  assign xs_move = xs.move_valid;
+  assign it_move = it.move_valid;
 
   // A write to a pinned way that is still waking waits. A way that nobody
   // pins will not wake, and a write to it is accepted and dropped at its check.
@@ -122,11 +122,15 @@ module sfx_sharer_filter
 
   assign grant_xs = xs_eligible && (!it_eligible || prefer_xs_q);
   assign grant_it = it_eligible && !grant_xs;
+
+  // one move per cycle, beside the array access of either port
   assign move_xs = ready_q && xs_move && (!it_move || move_prefer_xs_q);
   assign move_it = ready_q && it_move && !move_xs;
 
-  assign xs.req_ready = grant_xs || move_xs;
-  assign it.req_ready = grant_it || move_it;
+  assign xs.req_ready = grant_xs;
+  assign it.req_ready = grant_it;
+  assign xs.move_ready = move_xs;
+  assign it.move_ready = move_it;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -275,9 +279,9 @@ module sfx_sharer_filter
   logic       [PIN_W-1:0] s2_pin;
 
   assign move_go = move_xs || move_it;
-  assign move_from = move_xs ? xs.req_pin : it.req_pin;
-  assign move_to = move_xs ? xs.req_pin_to : it.req_pin_to;
-  assign move_addr = move_xs ? xs.req_addr : it.req_addr;
+  assign move_from = move_xs ? xs.move_pin : it.move_pin;
+  assign move_to = move_xs ? xs.move_pin_to : it.move_pin_to;
+  assign move_addr = move_xs ? xs.move_addr : it.move_addr;
 
   assign read_pin[RP_FROM] = move_from;
   assign read_pin[RP_TO] = move_to;

@@ -389,23 +389,31 @@ module tb_filter;
   // ---------------------------------------------------------------------------
   // DRIVER, MONITOR AND CHECKS (ONCE PER CYCLE AT THE FALLING EDGE)
   // ---------------------------------------------------------------------------
+  // a move goes on the move channel of its port, every other op on the request channel
   task automatic drive_port(int p);
+    bit is_move = cur[p].op == FOP_MOVE;
     if (p == PORT_XS) begin
-      xs.req_valid  = cur_valid[p];
-      xs.req_op     = cur[p].op;
-      xs.req_addr   = cur[p].addr;
-      xs.req_way    = cur[p].way;
-      xs.req_entry  = cur[p].entry;
-      xs.req_pin    = cur[p].pin;
-      xs.req_pin_to = cur[p].pin_to;
+      xs.req_valid   = cur_valid[p] && !is_move;
+      xs.req_op      = cur[p].op;
+      xs.req_addr    = cur[p].addr;
+      xs.req_way     = cur[p].way;
+      xs.req_entry   = cur[p].entry;
+      xs.req_pin     = cur[p].pin;
+      xs.move_valid  = cur_valid[p] && is_move;
+      xs.move_addr   = cur[p].addr;
+      xs.move_pin    = cur[p].pin;
+      xs.move_pin_to = cur[p].pin_to;
     end else begin
-      it.req_valid  = cur_valid[p];
-      it.req_op     = cur[p].op;
-      it.req_addr   = cur[p].addr;
-      it.req_way    = cur[p].way;
-      it.req_entry  = cur[p].entry;
-      it.req_pin    = cur[p].pin;
-      it.req_pin_to = cur[p].pin_to;
+      it.req_valid   = cur_valid[p] && !is_move;
+      it.req_op      = cur[p].op;
+      it.req_addr    = cur[p].addr;
+      it.req_way     = cur[p].way;
+      it.req_entry   = cur[p].entry;
+      it.req_pin     = cur[p].pin;
+      it.move_valid  = cur_valid[p] && is_move;
+      it.move_addr   = cur[p].addr;
+      it.move_pin    = cur[p].pin;
+      it.move_pin_to = cur[p].pin_to;
     end
   endtask
 
@@ -556,9 +564,14 @@ module tb_filter;
       // acceptance at the coming edge, moves ahead of the array access
       begin
         bit acc[PORTS];
-        acc[PORT_XS] = cur_valid[PORT_XS] && xs.req_ready;
-        acc[PORT_IT] = cur_valid[PORT_IT] && it.req_ready;
-        if ((xs.req_ready && !ready) || (it.req_ready && !ready))
+        acc[PORT_XS] = cur_valid[PORT_XS] &&
+            (cur[PORT_XS].op == FOP_MOVE ? xs.move_ready : xs.req_ready);
+        acc[PORT_IT] = cur_valid[PORT_IT] &&
+            (cur[PORT_IT].op == FOP_MOVE ? it.move_ready : it.req_ready);
+        if ((xs.req_ready && !xs.req_valid) || (it.req_ready && !it.req_valid) ||
+            (xs.move_ready && !xs.move_valid) || (it.move_ready && !it.move_valid))
+          fail("ready without a request");
+        if (!ready && (xs.req_ready || it.req_ready || xs.move_ready || it.move_ready))
           fail("request accepted before ready");
         for (int p = 0; p < PORTS; p++) begin
           if (acc[p] && cur[p].op == FOP_MOVE) begin

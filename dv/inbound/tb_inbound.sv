@@ -329,6 +329,8 @@ module tb_inbound;
 
   logic xs_grant;
   logic it_grant;
+  logic xs_move_grant;
+  logic it_move_grant;
   logic hold_it_q = 1'b0;
   logic hold_xs_q = 1'b0;
 
@@ -354,7 +356,11 @@ module tb_inbound;
   assign port.req_way = client.req_way; \
   assign port.req_entry = client.req_entry; \
   assign port.req_pin = client.req_pin; \
-  assign port.req_pin_to = client.req_pin_to; \
+  assign port.move_valid = client.move_valid && !hold; \
+  assign client.move_ready = port.move_ready && !hold; \
+  assign port.move_addr = client.move_addr; \
+  assign port.move_pin = client.move_pin; \
+  assign port.move_pin_to = client.move_pin_to; \
   assign client.rsp_valid = port.rsp_valid; \
   assign client.rsp_pin = port.rsp_pin; \
   assign client.rsp_hit = port.rsp_hit; \
@@ -386,7 +392,12 @@ module tb_inbound;
   always @(posedge clk) begin
     if (rst_n && err_filter.valid) fail($sformatf("filter reported error %s", err_filter.code.name()));
     if (rst_n && filter_xs.req_valid && filter_xs.req_ready) filter_accepts++;
+    if (rst_n && filter_xs.move_valid && filter_xs.move_ready) filter_accepts++;
     if (rst_n && filter_it.req_valid && filter_it.req_ready) begin
+      filter_accepts++;
+      it_filter_accepts++;
+    end
+    if (rst_n && filter_it.move_valid && filter_it.move_ready) begin
       filter_accepts++;
       it_filter_accepts++;
     end
@@ -398,12 +409,16 @@ module tb_inbound;
     it_grant = filter_ready && !hold_it_q && filter_it.req_valid && !xs_grant;
     filter_xs.req_ready = xs_grant;
     filter_it.req_ready = it_grant;
+    // one move per cycle beside the array access, as in the RTL filter
+    xs_move_grant = filter_ready && !hold_xs_q && filter_xs.move_valid;
+    it_move_grant = filter_ready && !hold_it_q && filter_it.move_valid && !xs_move_grant;
+    filter_xs.move_ready = xs_move_grant;
+    filter_it.move_ready = it_move_grant;
   end
 
   task automatic filter_serve(input logic valid, input filter_op_e op, input line_addr_t addr,
                               input logic [FILTER_WAY_W-1:0] way, input filter_entry_t entry,
-                              input logic [PIN_W-1:0] pin, input logic [PIN_W-1:0] pin_to,
-                              output frsp_t r);
+                              input logic [PIN_W-1:0] pin, output frsp_t r);
     r = '0;
     if (!valid) return;
     filter_accepts++;
@@ -415,15 +430,21 @@ module tb_inbound;
           fail($sformatf("filter write of pin %0d to a way it does not hold", pin));
         filter_write(addr, int'(way), entry, int'(pin));
       end
-      FOP_MOVE: begin
-        if (!pin_valid[pin]) fail($sformatf("filter move of pin %0d not held", pin));
-        pin_valid[pin_to] = pin_valid[pin];
-        pin_set[pin_to] = pin_set[pin];
-        pin_way[pin_to] = pin_way[pin];
-        pin_tag[pin_to] = pin_tag[pin];
-        pin_valid[pin] = 1'b0;
-      end
+      default: fail($sformatf("filter request with op %s", op.name()));
     endcase
+  endtask
+
+  task automatic move_serve(input logic valid, input logic [PIN_W-1:0] pin,
+                            input logic [PIN_W-1:0] pin_to);
+    if (!valid) return;
+    filter_accepts++;
+    if (!pin_valid[pin]) fail($sformatf("filter move of pin %0d not held", pin));
+    if (pin_valid[pin_to]) fail($sformatf("filter move into pin %0d that is held", pin_to));
+    pin_valid[pin_to] = pin_valid[pin];
+    pin_set[pin_to] = pin_set[pin];
+    pin_way[pin_to] = pin_way[pin];
+    pin_tag[pin_to] = pin_tag[pin];
+    pin_valid[pin] = 1'b0;
   endtask
 
   always @(posedge clk) begin
@@ -436,11 +457,14 @@ module tb_inbound;
       end
     end else begin
       if (filter_xs.req_valid && filter_it.req_valid) filter_rr <= !filter_rr;
+      move_serve(xs_move_grant, filter_xs.move_pin, filter_xs.move_pin_to);
+      if (it_move_grant) it_filter_accepts++;
+      move_serve(it_move_grant, filter_it.move_pin, filter_it.move_pin_to);
       filter_serve(xs_grant, filter_xs.req_op, filter_xs.req_addr, filter_xs.req_way,
-                   filter_xs.req_entry, filter_xs.req_pin, filter_xs.req_pin_to, rx);
+                   filter_xs.req_entry, filter_xs.req_pin, rx);
       if (it_grant) it_filter_accepts++;
       filter_serve(it_grant, filter_it.req_op, filter_it.req_addr, filter_it.req_way,
-                   filter_it.req_entry, filter_it.req_pin, filter_it.req_pin_to, ri);
+                   filter_it.req_entry, filter_it.req_pin, ri);
       pipe_xs[2] <= pipe_xs[1];
       pipe_xs[1] <= pipe_xs[0];
       pipe_xs[0] <= rx;
@@ -1359,18 +1383,31 @@ module tb_inbound;
 `define TB_FILTER_STABLE(ifc) \
   always @(posedge clk) begin : g_filter_stable_``ifc \
     logic was_stalled; \
-    logic [$bits(filter_entry_t)+2*PIN_W+FILTER_WAY_W+LINE_W+1:0] held; \
-    logic [$bits(filter_entry_t)+2*PIN_W+FILTER_WAY_W+LINE_W+1:0] now; \
-    now = {ifc.req_op, ifc.req_addr, ifc.req_way, ifc.req_entry, ifc.req_pin, ifc.req_pin_to}; \
-    if (!rst_n) was_stalled = 1'b0; \
-    else begin \
+    logic [$bits(filter_entry_t)+PIN_W+FILTER_WAY_W+LINE_W+1:0] held; \
+    logic [$bits(filter_entry_t)+PIN_W+FILTER_WAY_W+LINE_W+1:0] now; \
+    logic move_was_stalled; \
+    logic [2*PIN_W+LINE_W-1:0] move_held; \
+    logic [2*PIN_W+LINE_W-1:0] move_now; \
+    now = {ifc.req_op, ifc.req_addr, ifc.req_way, ifc.req_entry, ifc.req_pin}; \
+    move_now = {ifc.move_addr, ifc.move_pin, ifc.move_pin_to}; \
+    if (!rst_n) begin \
+      was_stalled = 1'b0; \
+      move_was_stalled = 1'b0; \
+    end else begin \
       if (was_stalled) begin \
         stall_checks++; \
         if (!ifc.req_valid || now !== held) \
           fail($sformatf("filter request on %s changed while stalled", `"ifc`")); \
       end \
+      if (move_was_stalled) begin \
+        stall_checks++; \
+        if (!ifc.move_valid || move_now !== move_held) \
+          fail($sformatf("filter move on %s changed while stalled", `"ifc`")); \
+      end \
       was_stalled = ifc.req_valid && !ifc.req_ready; \
       held = now; \
+      move_was_stalled = ifc.move_valid && !ifc.move_ready; \
+      move_held = move_now; \
     end \
   end
 
@@ -1402,7 +1439,9 @@ module tb_inbound;
       if (ls_xs_dat.valid) $display("[%0d] link dat to xs tag %h beat %0d meta %0d", cycle, ls_xs_dat.data.tag, ls_xs_dat.data.beat, ls_xs_dat.data.meta);
       if (xs_it_done.valid && xs_it_done.ready) $display("[%0d] self-snoop done %p", cycle, xs_it_done.data);
       if (it_xs_data.valid && it_xs_data.ready) $display("[%0d] self-snoop data %p", cycle, it_xs_data.data);
-      if (filter_it.req_valid && !filter_it.req_ready) $display("[%0d] it filter waits %s pin %0d to %0d way %0d entry %p", cycle, filter_it.req_op.name(), filter_it.req_pin, filter_it.req_pin_to, filter_it.req_way, filter_it.req_entry);
+      if (filter_it.req_valid && !filter_it.req_ready) $display("[%0d] it filter waits %s pin %0d way %0d entry %p", cycle, filter_it.req_op.name(), filter_it.req_pin, filter_it.req_way, filter_it.req_entry);
+      if (filter_it.move_valid && !filter_it.move_ready) $display("[%0d] it filter move waits pin %0d to %0d", cycle, filter_it.move_pin, filter_it.move_pin_to);
+      if (filter_it.move_valid && filter_it.move_ready) $display("[%0d] it filter move pin %0d to %0d", cycle, filter_it.move_pin, filter_it.move_pin_to);
       if (filter_it.req_valid && filter_it.req_ready) $display("[%0d] it filter %s pin %0d way %0d entry %p", cycle, filter_it.req_op.name(), filter_it.req_pin, filter_it.req_way, filter_it.req_entry);
       if (filter_xs.req_valid && filter_xs.req_ready) $display("[%0d] xs filter %s pin %0d way %0d entry %p", cycle, filter_xs.req_op.name(), filter_xs.req_pin, filter_xs.req_way, filter_xs.req_entry);
       if (filter_it.rsp_valid) $display("[%0d] it filter rsp %p", cycle, pipe_it[2]);

@@ -14,7 +14,11 @@ module sfx_filter_chk
     input logic          [FILTER_WAY_W-1:0] xs_req_way,
     input filter_entry_t                    xs_req_entry,
     input logic          [       PIN_W-1:0] xs_req_pin,
-    input logic          [       PIN_W-1:0] xs_req_pin_to,
+    input logic                             xs_move_valid,
+    input logic                             xs_move_ready,
+    input line_addr_t                       xs_move_addr,
+    input logic          [       PIN_W-1:0] xs_move_pin,
+    input logic          [       PIN_W-1:0] xs_move_pin_to,
     input logic                             it_req_valid,
     input logic                             it_req_ready,
     input filter_op_e                       it_req_op,
@@ -22,7 +26,11 @@ module sfx_filter_chk
     input logic          [FILTER_WAY_W-1:0] it_req_way,
     input filter_entry_t                    it_req_entry,
     input logic          [       PIN_W-1:0] it_req_pin,
-    input logic          [       PIN_W-1:0] it_req_pin_to,
+    input logic                             it_move_valid,
+    input logic                             it_move_ready,
+    input line_addr_t                       it_move_addr,
+    input logic          [       PIN_W-1:0] it_move_pin,
+    input logic          [       PIN_W-1:0] it_move_pin_to,
 
     // ARRAY AND WAYS
     input logic [FILTER_WAYS-1:0] ram_en,
@@ -76,8 +84,6 @@ module sfx_filter_chk
       xs_req_entry
   ) && $stable(
       xs_req_pin
-  ) && $stable(
-      xs_req_pin_to
   ))
   else $error("sfx_filter_chk: xs request changed while waiting");
 
@@ -93,16 +99,52 @@ module sfx_filter_chk
       it_req_entry
   ) && $stable(
       it_req_pin
-  ) && $stable(
-      it_req_pin_to
   ))
   else $error("sfx_filter_chk: it request changed while waiting");
 
   a_one_array_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(xs_req_valid && xs_req_ready && xs_req_op != FOP_MOVE &&
-        it_req_valid && it_req_ready && it_req_op != FOP_MOVE))
+      !(xs_req_valid && xs_req_ready && it_req_valid && it_req_ready))
   else $error("sfx_filter_chk: two array accesses accepted in one cycle");
+
+  a_no_move_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(xs_req_valid && xs_req_op == FOP_MOVE) && !(it_req_valid && it_req_op == FOP_MOVE))
+  else $error("sfx_filter_chk: pin move offered on a request channel");
+
+  // ---------------------------------------------------------------------------
+  // MOVE CHANNELS
+  // ---------------------------------------------------------------------------
+  a_move_idle_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !xs_move_ready && !it_move_ready)
+  else $error("sfx_filter_chk: move accepted before the reset sweep ended");
+
+  a_xs_move_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xs_move_valid && !xs_move_ready |=> xs_move_valid && $stable(
+      xs_move_addr
+  ) && $stable(
+      xs_move_pin
+  ) && $stable(
+      xs_move_pin_to
+  ))
+  else $error("sfx_filter_chk: xs move changed while waiting");
+
+  a_it_move_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      it_move_valid && !it_move_ready |=> it_move_valid && $stable(
+      it_move_addr
+  ) && $stable(
+      it_move_pin
+  ) && $stable(
+      it_move_pin_to
+  ))
+  else $error("sfx_filter_chk: it move changed while waiting");
+
+  a_one_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(xs_move_valid && xs_move_ready && it_move_valid && it_move_ready))
+  else $error("sfx_filter_chk: two moves accepted in one cycle");
 
   // ---------------------------------------------------------------------------
   // ARRAY AND RETENTION
