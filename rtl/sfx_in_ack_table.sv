@@ -136,6 +136,17 @@ module sfx_in_ack_table
   logic [ACK_INDEX_W-1:0] write_pointer_q;
   logic [ACK_INDEX_W-1:0] send_pointer_q;
 
+  // index arithmetic wraps at the table size, which need not be a power of two
+  function automatic logic [ACK_INDEX_W-1:0] wrap_add(logic [ACK_INDEX_W-1:0] base,
+                                                      logic [ACK_INDEX_W-1:0] offset);
+    logic [ACK_INDEX_W:0] sum;
+    sum = {1'b0, base} + {1'b0, offset};
+    if (sum >= (ACK_INDEX_W + 1)'(ACK_ENTRIES)) begin
+      sum = sum - (ACK_INDEX_W + 1)'(ACK_ENTRIES);
+    end
+    return sum[ACK_INDEX_W-1:0];
+  endfunction
+
   always_comb begin
     write_found = 1'b0;
     write_index = '0;
@@ -143,12 +154,12 @@ module sfx_in_ack_table
     send_index  = '0;
     for (int n = ACK_ENTRIES - 1; n >= 0; n--) begin
       logic [ACK_INDEX_W-1:0] k;
-      k = write_pointer_q + ACK_INDEX_W'(n);
+      k = wrap_add(write_pointer_q, ACK_INDEX_W'(n));
       if (entry_q[k].state == AK_WRITE && entry_q[k].pinned) begin
         write_found = 1'b1;
         write_index = k;
       end
-      k = send_pointer_q + ACK_INDEX_W'(n);
+      k = wrap_add(send_pointer_q, ACK_INDEX_W'(n));
       if (entry_q[k].state == AK_SEND) begin
         send_found = 1'b1;
         send_index = k;
@@ -162,10 +173,10 @@ module sfx_in_ack_table
       send_pointer_q  <= '0;
     end else begin
       if (write_valid) begin
-        write_pointer_q <= write_ready ? write_index + 1'b1 : write_index;
+        write_pointer_q <= write_ready ? wrap_add(write_index, ACK_INDEX_W'(1)) : write_index;
       end
       if (rsp_valid) begin
-        send_pointer_q <= rsp_ready ? send_index + 1'b1 : send_index;
+        send_pointer_q <= rsp_ready ? wrap_add(send_index, ACK_INDEX_W'(1)) : send_index;
       end
     end
   end

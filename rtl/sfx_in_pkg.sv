@@ -3,7 +3,7 @@ package sfx_in_pkg;
   import sfx_pkg::*;
 
   localparam int IN_INDEX_W = 6;  // request entry index
-  localparam int ACK_INDEX_W = 5;  // CompAck table index
+  localparam int ACK_INDEX_W = $clog2(ACK_ENTRIES);  // CompAck table index
   localparam int RSNP_INDEX_W = 5;  // remote snoop entry index
 
   typedef enum logic {
