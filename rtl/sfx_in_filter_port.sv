@@ -1,4 +1,4 @@
-// Inbound tracker filter client: entry checks, writes and pin moves beside CompAck writes.
+// Inbound tracker filter client: entry checks and writes beside CompAck writes, and pin moves.
 module sfx_in_filter_port
   import sfx_pkg::*;
   import sfx_in_pkg::*;
@@ -10,15 +10,18 @@ module sfx_in_filter_port
     input req_entry_t entry_q[IN_ENTRIES],
     input logic [IN_INDEX_W:0] write_sel,
     input logic [IN_INDEX_W:0] check_sel,
+    input logic [IN_INDEX_W:0] move_sel,
     output logic filter_accept,
-    output logic filter_is_write,  // write, move or release
+    output logic filter_is_write,
     output logic [IN_INDEX_W-1:0] filter_index,
     output logic filter_stall,  // a request entry waits on the filter
     output logic filter_rsp_mine,
     output logic [IN_INDEX_W-1:0] filter_rsp_index,
 
-    // MOVES INTO THE COMPACK TABLE
+    // MOVES INTO THE COMPACK TABLE AND PIN RELEASES
     output logic                   move_valid,
+    output logic                   pin_drop_valid,
+    output logic                   move_stall,  // offered and not taken
     output logic [ IN_INDEX_W-1:0] move_req_index,
     output logic [ACK_INDEX_W-1:0] move_ack_index,
 
@@ -36,7 +39,6 @@ module sfx_in_filter_port
   logic             filter_stall_ack_q;
   logic             filter_stall_write_q;
   logic             port_stall;
-  logic             filter_release;  // pin move or drop, no array access
   // a selected entry is read field by field, so some bits stay unused
   /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t       filter_entry_sel;
@@ -56,12 +58,6 @@ module sfx_in_filter_port
     filter_index = filter_is_write ? write_sel[IN_INDEX_W-1:0] : check_sel[IN_INDEX_W-1:0];
     filter_entry_sel = entry_q[filter_index];
   end
-
-  // A stale or cancelled writeback drops its pin without writing, because the
-  // entry it read may have been rewritten by a foreign snoop since.
-  assign filter_release = filter_entry_sel.state == RQ_RD_MOVE ||
-                          filter_entry_sel.state == RQ_WB_RELEASE ||
-                          filter_entry_sel.state == RQ_WB_CANCEL_RELEASE;
 
   // ---------------------------------------------------------------------------
   // WRITE VALUES
@@ -94,22 +90,15 @@ module sfx_in_filter_port
   assign ack_write_request = ack_write.data;
 
   always_comb begin
-    filter.req_valid  = 1'b0;
-    filter.req_op     = FOP_CHECK;
-    filter.req_addr   = filter_entry_sel.addr;
-    filter.req_way    = filter_entry_sel.way;
-    filter.req_entry  = write_value;
-    filter.req_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(filter_index);
-    filter.req_pin_to = '0;
+    filter.req_valid = 1'b0;
+    filter.req_op    = FOP_CHECK;
+    filter.req_addr  = filter_entry_sel.addr;
+    filter.req_way   = filter_entry_sel.way;
+    filter.req_entry = write_value;
+    filter.req_pin   = PIN_W'(PIN_IN_BASE) + PIN_W'(filter_index);
     if (req_filter_op) begin
-      // an unpinned request entry moves to the CompAck table without a filter access
-      filter.req_valid = !(filter_is_write && filter_entry_sel.state == RQ_RD_MOVE &&
-                           !filter_entry_sel.pinned);
-      filter.req_op = !filter_is_write ? FOP_CHECK : filter_release ? FOP_MOVE : FOP_WRITE;
-      if (filter.req_op == FOP_MOVE) begin
-        filter.req_pin_to = (filter_entry_sel.state == RQ_RD_MOVE) ?
-                            PIN_W'(PIN_ACK_BASE) + PIN_W'(filter_entry_sel.ack_index) : PIN_RELEASE;
-      end
+      filter.req_valid = 1'b1;
+      filter.req_op    = filter_is_write ? FOP_WRITE : FOP_CHECK;
     end else if (ack_write.valid) begin
       filter.req_valid = 1'b1;
       filter.req_op    = FOP_WRITE;
@@ -120,7 +109,7 @@ module sfx_in_filter_port
     end
   end
 
-  assign filter_accept   = req_filter_op && (!filter.req_valid || filter.req_ready);
+  assign filter_accept   = req_filter_op && filter.req_ready;
   assign ack_write.ready = !req_filter_op && filter.req_ready;
   assign port_stall      = filter.req_valid && !filter.req_ready;
   assign filter_stall    = port_stall && req_filter_op;
@@ -141,9 +130,34 @@ module sfx_in_filter_port
     end
   end
 
-  assign move_valid = filter_accept && filter_is_write && filter_entry_sel.state == RQ_RD_MOVE;
-  assign move_req_index = filter_index;
-  assign move_ack_index = filter_entry_sel.ack_index;
+  // ---------------------------------------------------------------------------
+  // PIN MOVES
+  // ---------------------------------------------------------------------------
+  logic       move_to_ack;
+  logic       move_taken;
+  // a selected entry is read field by field, so some bits stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_entry_t move_entry_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign move_req_index = move_sel[IN_INDEX_W-1:0];
+  assign move_entry_sel = entry_q[move_req_index];
+  assign move_ack_index = move_entry_sel.ack_index;
+  assign move_to_ack    = move_entry_sel.state == RQ_RD_MOVE;
+
+  // A stale or cancelled writeback drops its pin without writing, because the
+  // entry it read may have been rewritten by a foreign snoop since. An unpinned
+  // read moves to the CompAck table without a filter move.
+  assign filter.move_valid  = move_sel[IN_INDEX_W] && move_entry_sel.pinned;
+  assign filter.move_addr   = move_entry_sel.addr;
+  assign filter.move_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(move_req_index);
+  assign filter.move_pin_to = move_to_ack ? PIN_W'(PIN_ACK_BASE) + PIN_W'(move_ack_index) :
+                              PIN_RELEASE;
+
+  assign move_taken     = move_sel[IN_INDEX_W] && (!move_entry_sel.pinned || filter.move_ready);
+  assign move_valid     = move_taken && move_to_ack;
+  assign pin_drop_valid = move_taken && !move_to_ack;
+  assign move_stall     = filter.move_valid && !filter.move_ready;
 
   // ---------------------------------------------------------------------------
   // RESPONSES
