@@ -30,6 +30,7 @@ module sfx_in_req_entries
     output logic       [  IN_INDEX_W:0] fab_job_sel,
     output logic       [  IN_INDEX_W:0] write_sel,
     output logic       [  IN_INDEX_W:0] check_sel,
+    output logic       [  IN_INDEX_W:0] move_sel,
 
     // ALLOCATION
     input logic alloc_valid,
@@ -77,6 +78,8 @@ module sfx_in_req_entries
     input in_buffer_e                   link_done_buffer,
     input logic       [ IN_INDEX_W-1:0] link_done_index,
     input logic                         move_valid,
+    input logic                         pin_drop_valid,    // pin dropped on the move channel
+    input logic                         move_stall,        // offered and not taken
     input logic       [ IN_INDEX_W-1:0] move_req_index,
 
     // FILTER
@@ -149,6 +152,7 @@ module sfx_in_req_entries
   logic [IN_ENTRIES-1:0] want_fab_job;
   logic [IN_ENTRIES-1:0] want_filter_write;
   logic [IN_ENTRIES-1:0] want_filter_check;
+  logic [IN_ENTRIES-1:0] want_filter_move;
   logic [IN_ENTRIES-1:0] is_done;
 
   logic [IN_ENTRIES-1:0] is_free;
@@ -167,10 +171,11 @@ module sfx_in_req_entries
                                         st == RQ_WB_PULL || st == RQ_WB_COMP);
       want_send[i] = st == RQ_RD_SEND;
       want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
-      want_filter_write[i] = (st == RQ_RD_MOVE) ||
-                             (entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_RELEASE ||
-                                                    st == RQ_WB_WRITE || st == RQ_WB_CANCEL_RELEASE));
+      want_filter_write[i] = entry_q[i].pinned &&
+                             (st == RQ_RD_ERR_RELEASE || st == RQ_WB_WRITE);
       want_filter_check[i] = st == RQ_WB_CHECK;
+      want_filter_move[i] = st == RQ_RD_MOVE ||
+                            (entry_q[i].pinned && (st == RQ_WB_RELEASE || st == RQ_WB_CANCEL_RELEASE));
       is_done[i] = st == RQ_DONE;
       cam_valid[i] = entry_q[i].in_cam;
       cam_has_next[i] = entry_q[i].has_next;
@@ -199,6 +204,7 @@ module sfx_in_req_entries
     PORT_FAB_JOB,
     PORT_WRITE,
     PORT_CHECK,
+    PORT_MOVE,
     PORTS
   } port_e;
 
@@ -215,6 +221,7 @@ module sfx_in_req_entries
   assign fab_job_sel  = rotate(want_fab_job, pointer_q[PORT_FAB_JOB]);
   assign write_sel    = rotate(want_filter_write, pointer_q[PORT_WRITE]);
   assign check_sel    = rotate(want_filter_check, pointer_q[PORT_CHECK]);
+  assign move_sel     = rotate(want_filter_move, pointer_q[PORT_MOVE]);
   assign done_sel     = lowest(is_done);
 
   always_comb begin
@@ -232,12 +239,15 @@ module sfx_in_req_entries
     granted_index[PORT_WRITE]    = filter_index;
     granted[PORT_CHECK]          = filter_accept && !filter_is_write;
     granted_index[PORT_CHECK]    = filter_index;
+    granted[PORT_MOVE]           = move_valid || pin_drop_valid;
+    granted_index[PORT_MOVE]     = move_req_index;
     stalled                      = '0;
     stalled[PORT_FAB_REQ]        = fab_req_sel[IN_INDEX_W] && !fab_req_ready;
     stalled[PORT_LINK_RSP]       = req_link_rsp && !link_rsp_ready;
     stalled[PORT_FAB_JOB]        = fab_job_sel[IN_INDEX_W] && !fab_job_ready;
     stalled[PORT_WRITE]          = filter_stall && filter_is_write;
     stalled[PORT_CHECK]          = filter_stall && !filter_is_write;
+    stalled[PORT_MOVE]           = move_stall;
   end
 
   always_ff @(posedge clk) begin
@@ -448,14 +458,18 @@ module sfx_in_req_entries
           end
         end
 
-        RQ_RD_ERR_RELEASE, RQ_WB_RELEASE, RQ_WB_WRITE, RQ_WB_CANCEL_RELEASE: begin
+        RQ_RD_ERR_RELEASE, RQ_WB_WRITE: begin
           if (!entry_q[i].pinned ||
               (filter_accept && filter_is_write && filter_index == IN_INDEX_W'(i))) begin
-            unique case (entry_q[i].state)
-              RQ_WB_CANCEL_RELEASE: entry_d[i].state = RQ_WB_CANCEL_SEND;
-              RQ_RD_ERR_RELEASE:    entry_d[i].state = RQ_DONE;
-              default:              entry_d[i].state = RQ_WB_COMP;
-            endcase
+            entry_d[i].state  = (entry_q[i].state == RQ_RD_ERR_RELEASE) ? RQ_DONE : RQ_WB_COMP;
+            entry_d[i].pinned = 1'b0;
+          end
+        end
+
+        RQ_WB_RELEASE, RQ_WB_CANCEL_RELEASE: begin
+          if (!entry_q[i].pinned || (pin_drop_valid && move_req_index == IN_INDEX_W'(i))) begin
+            entry_d[i].state  = (entry_q[i].state == RQ_WB_CANCEL_RELEASE) ? RQ_WB_CANCEL_SEND :
+                                RQ_WB_COMP;
             entry_d[i].pinned = 1'b0;
           end
         end

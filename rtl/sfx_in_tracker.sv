@@ -78,6 +78,7 @@ module sfx_in_tracker
   logic             [    IN_INDEX_W:0] fab_job_sel;
   logic             [    IN_INDEX_W:0] write_sel;
   logic             [    IN_INDEX_W:0] check_sel;
+  logic             [    IN_INDEX_W:0] move_sel;
   logic                                snoop_report_push;
   self_snoop_data_t                    snoop_report;
 
@@ -102,6 +103,8 @@ module sfx_in_tracker
   logic                                req_retire_valid;
   logic             [  IN_INDEX_W-1:0] req_retire_index;
   logic                                move_valid;
+  logic                                pin_drop_valid;
+  logic                                move_stall;
   logic             [  IN_INDEX_W-1:0] move_req_index;
   logic             [ ACK_INDEX_W-1:0] move_ack_index;
 
@@ -401,6 +404,7 @@ module sfx_in_tracker
       .entry_q         (entry_q),
       .write_sel       (write_sel),
       .check_sel       (check_sel),
+      .move_sel        (move_sel),
       .filter_accept   (filter_accept),
       .filter_is_write (filter_is_write),
       .filter_index    (filter_index),
@@ -408,6 +412,8 @@ module sfx_in_tracker
       .filter_rsp_mine (filter_rsp_mine),
       .filter_rsp_index(filter_rsp_index),
       .move_valid      (move_valid),
+      .pin_drop_valid  (pin_drop_valid),
+      .move_stall      (move_stall),
       .move_req_index  (move_req_index),
       .move_ack_index  (move_ack_index),
       .ack_write       (ack_write),
@@ -504,6 +510,7 @@ module sfx_in_tracker
       .fab_job_sel        (fab_job_sel),
       .write_sel          (write_sel),
       .check_sel          (check_sel),
+      .move_sel           (move_sel),
       .alloc_valid        (alloc_valid),
       .alloc_index        (alloc_index),
       .alloc_msg          (alloc_msg),
@@ -541,6 +548,8 @@ module sfx_in_tracker
       .link_done_buffer   (link_done_buffer),
       .link_done_index    (link_done_index),
       .move_valid         (move_valid),
+      .pin_drop_valid     (pin_drop_valid),
+      .move_stall         (move_stall),
       .move_req_index     (move_req_index),
       .filter_accept      (filter_accept),
       .filter_stall       (filter_stall),
