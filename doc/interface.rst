@@ -30,7 +30,7 @@ unit              job
 ================  ===========================================================
 fabric port       fabric channels in both directions, per-class credits, per-requester request queues (2 deep), egress arbitration
 outbound tracker  64 entries for local requests to remote-homed lines, line CAM, wake lists, allocation arbiter, data buffers
-inbound tracker   64 entries for requests from remote sockets (proxy requests into the home agents), a 32-entry CompAck table, 32 remote snoop entries
+inbound tracker   64 entries for requests from remote sockets (proxy requests into the home agents), a 40-entry CompAck table, 32 remote snoop entries
 export snoop      home-agent snoops of the bridge: 16 foreign snoop entries, self-snoops in the inbound entry's context, 32 eviction entries
 sharer filter     2048 x 16 ways of ``filter_entry_t`` in 16 one-port SRAMs, pin table, not-recently-used replacement, retention
 link switch       routes messages between the units and the links by socket
@@ -847,8 +847,8 @@ tracker) are served round-robin, and a lookup answers 3 cycles after it is
 accepted.
 
 Every context that holds a line in flight at the home bridge pins the line's
-way in a pin table of 112 slots (inbound entries 0 to 63, CompAck table 64 to
-95, foreign snoops 96 to 111) until its filter write. A pin slot stores the set,
+way in a pin table of 120 slots (inbound entries 0 to 63, CompAck table 64 to
+103, foreign snoops 104 to 119) until its filter write. A pin slot stores the set,
 the way and the line's tag. A reserved way is pinned for the new line at once,
 while the RAM still holds the old tag until the write. A lookup therefore
 ignores a RAM tag match in a way reserved for another line and reports the line

@@ -38,7 +38,7 @@ package sfx_pkg;
   // ---------------------------------------------------------------------------
   localparam int OUT_ENTRIES = 64;
   localparam int IN_ENTRIES = 64;
-  localparam int ACK_ENTRIES = 32;  // inbound CompAck table
+  localparam int ACK_ENTRIES = 40;  // inbound CompAck table
   localparam int RSNP_ENTRIES = 32;  // remote snoop entries of the inbound tracker
   localparam int XSNP_ENTRIES = 16;  // foreign snoop entries of the export snoop engine
   localparam int EVICT_ENTRIES = 32;
@@ -362,8 +362,8 @@ package sfx_pkg;
 
   // pin slots: one per context that holds a line in flight at the home bridge
   localparam int PIN_IN_BASE = 0;  // inbound entries 0 to 63
-  localparam int PIN_ACK_BASE = IN_ENTRIES;  // CompAck table 64 to 95
-  localparam int PIN_XSNP_BASE = IN_ENTRIES + ACK_ENTRIES;  // foreign snoops 96 to 111
+  localparam int PIN_ACK_BASE = IN_ENTRIES;  // CompAck table 64 to 103
+  localparam int PIN_XSNP_BASE = IN_ENTRIES + ACK_ENTRIES;  // foreign snoops 104 to 119
   localparam int PIN_SLOTS = IN_ENTRIES + ACK_ENTRIES + XSNP_ENTRIES;
   localparam int PIN_W = 7;
   localparam logic [PIN_W-1:0] PIN_RELEASE = '1;  // FOP_MOVE destination that drops the pin
