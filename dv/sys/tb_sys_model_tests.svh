@@ -45,10 +45,11 @@ task automatic expect_no_errors();
 endtask
 
 // CompAck before the move into the CompAck table. Agents 0 to 7 of R hold
-// the CompAcks of 32 reads, so every CompAck table entry at H is taken. One
+// the CompAcks of ACK_ENTRIES reads, so every CompAck table entry at H is taken. One
 // more read must then wait for a free entry, and once an entry frees its
 // grant goes out and its CompAck comes back at once over the shortest PHY.
 task automatic test_model_compack_before_move();
+  localparam int ReadsPerAgent = ACK_ENTRIES / 8;
   line_addr_t line;
   int next;
   tb_cfg::ack_delay_min = 0;
@@ -57,7 +58,7 @@ task automatic test_model_compack_before_move();
   hold_acks(0, 0, 8, 1);
   for (int a = 0; a < 8; a++) begin
     agent(0, a).capacity = 8;
-    for (int k = 0; k < 4; k++) script(0, a, 0, home_line(1, 20000 + next++));
+    for (int k = 0; k < ReadsPerAgent; k++) script(0, a, 0, home_line(1, 20000 + next++));
   end
   wait_acks_waiting(0, 0, 8, ACK_ENTRIES, "CompAck table fill");
 
@@ -69,12 +70,12 @@ task automatic test_model_compack_before_move();
       tb_error($sformatf("round %0d: read of line %h completed while %0d CompAcks were held", round, line,
                          acks_waiting(0, 0, 8)));
 
-    // free four entries, then take three of them again
+    // free one agent's entries, then take them again
     agent(0, round % 8).hold_acks = 0;
     wait_until_agent_done(0, 8 + round % 8, "read after the CompAck table freed");
     while (agent(0, round % 8).acks.size() != 0) @(posedge clk);
     agent(0, round % 8).hold_acks = 1;
-    for (int k = 0; k < 4; k++) script(0, round % 8, 0, home_line(1, 20000 + next++));
+    for (int k = 0; k < ReadsPerAgent; k++) script(0, round % 8, 0, home_line(1, 20000 + next++));
     wait_acks_waiting(0, 0, 8, ACK_ENTRIES, "CompAck table refill");
   end
   hold_acks(0, 0, 8, 0);
