@@ -118,7 +118,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        link.
      - major
      - The inbound entry frees itself and its credit once the data has left,
-       and a 32-entry CompAck table holds the rest of the transaction.
+       and a CompAck table holds the rest of the transaction (32 entries,
+       40 since RR-8).
      - ``sys/eff_max_latency``
      - fails: ``sys/eff_max_latency`` at 78.83 % (listed)
    * - DR-11
@@ -253,3 +254,21 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        decode, and the rest of the path is not yet traced.
      - ``sys/lat_read``
      - 133 cycles for a filter hit and for an allocation (listed)
+   * - RR-8
+     - At the largest PHY latency a CompAck table entry lives about 81 cycles
+       (4 to read the data out, 30 to R, 12 at R, 30 back, 5 to write and
+       retire), so 32 entries carry 0.40 lines per cycle, below the 0.43 that
+       the link moves.
+     - major
+     - The CompAck table has 40 entries and the pin table 120 slots.
+     - ``sys/eff_max_latency``, ``sys/model_compack_before_move``
+     - see ``sys/eff_max_latency``
+   * - RR-9
+     - The inbound tracker moved a pin into the CompAck table and wrote the
+       filter through one client port, so the move took an array cycle from
+       the lookups and the efficiency settled near 80 %.
+     - major
+     - Pin moves have their own channel beside each client's request channel,
+       and the filter takes one move and one array access per cycle.
+     - ``sys/eff_fresh``, ``sys/eff_evicting``
+     - see ``sys/eff_evicting``
