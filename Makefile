@@ -8,7 +8,7 @@ VLT := rtl/lint/verilator.vlt
 ELAB_OUT := build/elab
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test mutants formal model synth pnr
+.PHONY: all lint elab test mutants formal model size synth pnr
 
 all: lint elab test
 
@@ -39,6 +39,17 @@ formal:
 
 model:
 	bash dv/model/run.sh
+
+# Outside CI: generic gates, flops and flop-array bits of every unit, with
+# the hierarchy kept and the macros and ICG as blackboxes.
+SIZE_OUT := build/size
+
+size:
+	rm -rf $(SIZE_OUT)
+	mkdir -p $(SIZE_OUT)
+	SIZE_FILE_LIST=$(FILE_LIST) SIZE_TOP=$(TOP) SIZE_OUT=$(SIZE_OUT) \
+		yosys -q -l $(SIZE_OUT)/yosys.log -c syn/size.tcl
+	python3 syn/size_report.py $(SIZE_OUT) --top $(TOP) | tee $(SIZE_OUT)/size.txt
 
 # Outside CI: the OpenROAD flow on syn/config.mk.
 synth:

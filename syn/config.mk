@@ -21,7 +21,7 @@ endif
 LIST_PATHS  = $(foreach word,$(1),$(if $(filter /%,$(word)),$(word),$(SFX_ROOT)/$(word)))
 LIST_FILES := $(filter-out +% -% rtl/macros/%,$(LIST_WORDS))
 
-export VERILOG_FILES        = $(call LIST_PATHS,$(LIST_FILES))
+export VERILOG_FILES        = $(call LIST_PATHS,$(LIST_FILES) $(UNIT_WRAPPER))
 export VERILOG_INCLUDE_DIRS = $(call LIST_PATHS,$(patsubst +incdir+%,%,$(filter +incdir+%,$(LIST_WORDS))))
 export VERILOG_DEFINES      = $(patsubst +define+%,-D %,$(filter +define+%,$(LIST_WORDS)))
 export SDC_FILE             = $(SFX_ROOT)/syn/constraints.sdc
@@ -30,6 +30,12 @@ export SDC_FILE             = $(SFX_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     :=
+
+# A unit top keeps the configuration, arbiter, search, filter and link control
+# interfaces as ports, which slang accepts because they take no type
+# parameter. Streams are typed, so a unit with stream ports gets a flat-port
+# top in syn/wrap (UNIT_WRAPPER).
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 
 # The export snoop context array (ctx_q in sfx_export_snoop, 128 x 129 bits)
 # is state that every context reads each cycle, so it must stay in flops and

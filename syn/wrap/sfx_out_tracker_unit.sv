@@ -1,0 +1,155 @@
+// Flat-port top of the outbound tracker for unit synthesis.
+module sfx_out_tracker_unit
+  import sfx_pkg::*;
+#(
+    parameter  int SOCKETS = 2,
+    localparam int LINKS   = SOCKETS - 1
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+           sfx_cfg_if.user                      cfg,
+    input  logic                   [ LINKS-1:0] link_usable,
+    output logic                   [GROUPS-1:0] group_req,
+           sfx_req_arb_if.arbiter               arb,
+           sfx_search_if.responder              search,
+    output err_event_t                          err,
+
+    input  logic      fab_rsp_in_valid,
+    input  fab_rsp_t  fab_rsp_in_data,
+    output logic      fab_rsp_in_ready,
+    input  logic      fab_dat_in_valid,
+    input  fab_dat_t  fab_dat_in_data,
+    output logic      fab_dat_in_ready,
+    output logic      fab_rsp_out_valid,
+    output fab_rsp_t  fab_rsp_out_data,
+    input  logic      fab_rsp_out_ready,
+    output logic      fab_dat_out_valid,
+    output fab_dat_t  fab_dat_out_data,
+    input  logic      fab_dat_out_ready,
+    output logic      link_req_valid,
+    output link_msg_t link_req_data,
+    input  logic      link_req_ready,
+    output logic      link_rsp_valid,
+    output link_msg_t link_rsp_data,
+    input  logic      link_rsp_ready,
+    output logic      link_dat_valid,
+    output link_dat_t link_dat_data,
+    input  logic      link_dat_ready,
+    input  logic      link_rsp_in_valid,
+    input  link_msg_t link_rsp_in_data,
+    output logic      link_rsp_in_ready,
+    input  logic      link_dat_in_valid,
+    input  link_dat_t link_dat_in_data,
+    output logic      link_dat_in_ready
+);
+
+  // STREAMS
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) fab_rsp_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) fab_dat_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) fab_rsp_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) fab_dat_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) link_req (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) link_rsp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) link_dat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) link_rsp_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) link_dat_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign fab_rsp_in.valid  = fab_rsp_in_valid;
+  assign fab_rsp_in.data   = fab_rsp_in_data;
+  assign fab_rsp_in_ready  = fab_rsp_in.ready;
+  assign fab_dat_in.valid  = fab_dat_in_valid;
+  assign fab_dat_in.data   = fab_dat_in_data;
+  assign fab_dat_in_ready  = fab_dat_in.ready;
+  assign fab_rsp_out_valid = fab_rsp_out.valid;
+  assign fab_rsp_out_data  = fab_rsp_out.data;
+  assign fab_rsp_out.ready = fab_rsp_out_ready;
+  assign fab_dat_out_valid = fab_dat_out.valid;
+  assign fab_dat_out_data  = fab_dat_out.data;
+  assign fab_dat_out.ready = fab_dat_out_ready;
+  assign link_req_valid    = link_req.valid;
+  assign link_req_data     = link_req.data;
+  assign link_req.ready    = link_req_ready;
+  assign link_rsp_valid    = link_rsp.valid;
+  assign link_rsp_data     = link_rsp.data;
+  assign link_rsp.ready    = link_rsp_ready;
+  assign link_dat_valid    = link_dat.valid;
+  assign link_dat_data     = link_dat.data;
+  assign link_dat.ready    = link_dat_ready;
+  assign link_rsp_in.valid = link_rsp_in_valid;
+  assign link_rsp_in.data  = link_rsp_in_data;
+  assign link_rsp_in_ready = link_rsp_in.ready;
+  assign link_dat_in.valid = link_dat_in_valid;
+  assign link_dat_in.data  = link_dat_in_data;
+  assign link_dat_in_ready = link_dat_in.ready;
+
+  // The group clocks are the unit clock here, because the clock gates sit
+  // outside the unit and are timed with the bridge.
+  sfx_out_tracker #(
+      .SOCKETS(SOCKETS)
+  ) u_out_tracker (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .link_usable(link_usable),
+      .group_req  (group_req),
+      .group_clk  ({GROUPS{clk}}),
+      .arb        (arb),
+      .fab_rsp_in (fab_rsp_in.dst),
+      .fab_dat_in (fab_dat_in.dst),
+      .fab_rsp_out(fab_rsp_out.src),
+      .fab_dat_out(fab_dat_out.src),
+      .link_req   (link_req.src),
+      .link_rsp   (link_rsp.src),
+      .link_dat   (link_dat.src),
+      .link_rsp_in(link_rsp_in.dst),
+      .link_dat_in(link_dat_in.dst),
+      .search     (search),
+      .err        (err)
+  );
+
+endmodule
