@@ -28,6 +28,9 @@ flock -n 9 || { echo "another flow run holds build/syn" >&2; exit 1; }
 # same corners, libraries and results folder as the flow itself.
 cat > "$scripts/timing.tcl" <<'TCL'
 if {$::env(SFX_STAGE) eq "synth"} {
+  # read_liberty.tcl needs the flow's helper procedures, which load.tcl
+  # brings in for the layout stages.
+  source $::env(SCRIPTS_DIR)/util.tcl
   source $::env(SCRIPTS_DIR)/read_liberty.tcl
   read_db $::env(RESULTS_DIR)/1_synth.odb
   set ::sfx_before_placement 1

@@ -117,6 +117,29 @@ def main():
     for unit, count, cells, flops, bits in rows:
         print(f"{unit:28s} {count:4d} {cells:9d} {flops:8d} {bits:10d}")
     print(f"{args.top + ' total':28s} {'':4s} {top_total[0]:9d} {top_total[1]:8d} {array_total:10d}")
+
+    # SUBUNITS
+    print()
+    print(f"{'unit / subunit':44s} {'inst':>4s} {'cells':>9s} {'flops':>8s} {'array bits':>10s}")
+    array_names = {base_name(m): m for m in arrays}
+    for child in sorted(children, key=lambda c: -totals(c, gates, gate_cache)[0]):
+        _, _, _, _, grandchildren = own_counts(gates[child], gates)
+        own = own_counts(gates[child], gates)
+        array_child = next((m for m in arrays if m == child), None)
+        own_bits = own_counts(arrays[array_child], arrays)[3] if array_child else 0
+        print(f"{base_name(child):44s} {'':4s} {own[0]:9d} {own[1]:8d} {own_bits:10d}  (own logic)")
+        grouped = {}
+        for grand, count in grandchildren.items():
+            cells, flops, _, _ = totals(grand, gates, gate_cache)
+            bits = totals(grand, arrays, array_cache)[3] if grand in arrays else 0
+            row = grouped.setdefault(base_name(grand), [0, 0, 0, 0])
+            row[0] += count
+            row[1] += count * cells
+            row[2] += count * flops
+            row[3] += count * bits
+        for grand, (count, cells, flops, bits) in sorted(grouped.items(), key=lambda item: -item[1][1]):
+            label = base_name(child) + "/" + grand
+            print(f"{label:44s} {count:4d} {cells:9d} {flops:8d} {bits:10d}")
     return 0
 
 
