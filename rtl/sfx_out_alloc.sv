@@ -2,7 +2,9 @@
 module sfx_out_alloc
   import sfx_pkg::*;
   import sfx_out_pkg::*;
-(
+#(
+    parameter int ENTRIES = OUT_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -21,9 +23,9 @@ module sfx_out_alloc
     input  out_index_t cam_index,
 
     // ENTRY STATE
-    input logic       [OUT_ENTRIES-1:0] free,
-    input logic       [OUT_ENTRIES-1:0] next_valid,
-    input out_index_t                   tail      [OUT_ENTRIES],
+    input logic       [ENTRIES-1:0] free,
+    input logic       [ENTRIES-1:0] next_valid,
+    input out_index_t               tail      [ENTRIES],
 
     // RETIRE PORT OF THIS CYCLE
     input out_retire_t retire,
@@ -55,6 +57,7 @@ module sfx_out_alloc
   out_index_t retire_q_next;
 
   logic [FREE_COUNT_W-1:0] free_count;
+  logic [ENTRIES-1:0] free_next;
   logic [OUT_INDEX_W:0] free_pick;
 
   logic owner_valid;
@@ -151,7 +154,18 @@ module sfx_out_alloc
   end
 
   // STAGE 2: ALLOCATION
-  assign free_pick = find_first(free);
+  // The lowest free entry is found one cycle ahead, from this cycle's free
+  // entries less the one allocated now and plus the one retired now.
+  always_comb begin
+    free_next = free;
+    if (alloc.valid) free_next[alloc.entry] = 1'b0;
+    if (retire.valid) free_next[retire.entry] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) free_pick <= {1'b1, OUT_INDEX_W'(0)};
+    else free_pick <= find_first(OUT_ENTRIES'(free_next));
+  end
 
   always_comb begin
     alloc       = '0;
@@ -169,7 +183,7 @@ module sfx_out_alloc
   // old.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_count <= FREE_COUNT_W'(OUT_ENTRIES);
+      free_count <= FREE_COUNT_W'(ENTRIES);
     end else begin
       free_count <= free_count - FREE_COUNT_W'(alloc.valid) + FREE_COUNT_W'(retire.valid);
     end

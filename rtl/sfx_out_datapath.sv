@@ -3,17 +3,18 @@ module sfx_out_datapath
   import sfx_pkg::*;
   import sfx_out_pkg::*;
 #(
-    parameter int SOCKETS = 2
+    parameter int SOCKETS = 2,
+    parameter int ENTRIES = OUT_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
 
-    input out_info_t                   info_q    [OUT_ENTRIES],
-    input out_ctrl_t                   ctrl_q    [OUT_ENTRIES],
-    input logic      [OUT_ENTRIES-1:0] dead,
-    input logic      [OUT_ENTRIES-1:0] snoop_dead,
-    input socket_t                     socket_id,
-    input logic      [  MAX_LINKS-1:0] usable,
+    input out_info_t                 info_q    [ENTRIES],
+    input out_ctrl_t                 ctrl_q    [ENTRIES],
+    input logic      [  ENTRIES-1:0] dead,
+    input logic      [  ENTRIES-1:0] snoop_dead,
+    input socket_t                   socket_id,
+    input logic      [MAX_LINKS-1:0] usable,
 
     // READ DATA FROM THE LINK, NEVER STALLED
     input logic       link_write_valid,
@@ -34,18 +35,25 @@ module sfx_out_datapath
     output logic       wb_pop_cancel,
 
     // ENGINE EVENTS
-    output logic                         fab_dat_done_valid,
-    output out_index_t                   fab_dat_done_entry,
-    output logic                         link_dat_done_valid,
-    output out_index_t                   link_dat_done_entry,
-    output logic                         link_dat_done_snoop,
-    output logic       [OUT_ENTRIES-1:0] link_hold,
+    output logic                     fab_dat_done_valid,
+    output out_index_t               fab_dat_done_entry,
+    output logic                     link_dat_done_valid,
+    output out_index_t               link_dat_done_entry,
+    output logic                     link_dat_done_snoop,
+    output logic       [ENTRIES-1:0] link_hold,
+
+    // TAG RAMS, READ AT THE PICK
+    output logic           tag_read,
+    output out_index_t     tag_entry,
+    input  tag_t           pull_tag,
+    input  out_snoop_dst_t snoop_dst,
 
     sfx_stream_if.src fab_dat_out,
     sfx_stream_if.src link_dat
 );
 
-  localparam int BUFFER_ROWS = OUT_ENTRIES * BEATS_PER_LINE;
+  localparam int BUFFER_ROWS = ENTRIES * BEATS_PER_LINE;
+  localparam int ROW_W = $clog2(BUFFER_ROWS);
   localparam int WB_FIFO_DEPTH = 2;
   localparam int OUT_FIFO_DEPTH = 3;
   localparam int WB_COUNT_W = $clog2(WB_FIFO_DEPTH + 1);
@@ -60,10 +68,10 @@ module sfx_out_datapath
 
   // BUFFER PORTS
   logic ram_wen;
-  logic [OUT_ROW_W-1:0] ram_waddr;
+  logic [ROW_W-1:0] ram_waddr;
   beat_t ram_wdata;
   logic ram_ren;
-  logic [OUT_ROW_W-1:0] ram_raddr;
+  logic [ROW_W-1:0] ram_raddr;
   beat_t ram_rdata;
 
   // WRITEBACK FIFO
@@ -83,7 +91,7 @@ module sfx_out_datapath
   logic fab_space;
   logic fab_go;
   logic fab_last;
-  logic [OUT_ENTRIES-1:0] fab_want;
+  logic [ENTRIES-1:0] fab_want;
   logic [OUT_INDEX_W:0] fab_first;
   logic fab_pick;
   logic fab_read_valid;
@@ -100,13 +108,14 @@ module sfx_out_datapath
   logic link_beat;
   logic link_snoop;
   link_dat_t link_header;
+  link_dat_t link_header_now;
   link_dat_t link_pick_header;
   out_index_t link_pick_entry;
   logic link_pick_snoop;
   logic link_space;
   logic link_go;
   logic link_last;
-  logic [OUT_ENTRIES-1:0] link_want;
+  logic [ENTRIES-1:0] link_want;
   logic [OUT_INDEX_W:0] link_first;
   logic link_pick;
   logic link_read_valid;
@@ -175,13 +184,13 @@ module sfx_out_datapath
 
   always_comb begin
     ram_wen   = 1'b0;
-    ram_waddr = {link_write_entry, link_write_beat};
+    ram_waddr = ROW_W'({link_write_entry, link_write_beat});
     ram_wdata = link_write_data;
     if (link_write_valid) begin
       ram_wen = 1'b1;
     end else if (wb_pop_valid && !wb_head.cancel) begin
       ram_wen   = 1'b1;
-      ram_waddr = {wb_head.entry, wb_head.beat};
+      ram_waddr = ROW_W'({wb_head.entry, wb_head.beat});
       ram_wdata = wb_head.data;
     end
   end
@@ -199,8 +208,8 @@ module sfx_out_datapath
     else if (fab_read_want && link_read_want) favour_link <= !favour_link;
   end
 
-  assign ram_ren   = fab_read_grant || link_read_grant;
-  assign ram_raddr = link_read_grant ? {link_entry, link_beat} : {fab_entry, fab_beat};
+  assign ram_ren = fab_read_grant || link_read_grant;
+  assign ram_raddr = link_read_grant ? ROW_W'({link_entry, link_beat}) : ROW_W'({fab_entry, fab_beat});
 
   // ---------------------------------------------------------------------------
   // FABRIC DATA ENGINE
@@ -208,12 +217,12 @@ module sfx_out_datapath
   // Delivers both beats of a read to the requester. An error completion
   // carries zero data and does not use the read port.
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       fab_want[e] = ctrl_q[e].state == OS_RD_DELIVER && !(fab_busy && fab_entry == OUT_INDEX_W'(e));
     end
   end
 
-  assign fab_first = find_first(fab_want);
+  assign fab_first = find_first(OUT_ENTRIES'(fab_want));
   assign fab_space = (fab_out_count + OUT_COUNT_W'(fab_read_valid)) < OUT_COUNT_W'(OUT_FIFO_DEPTH);
   assign fab_go = fab_busy && fab_space && (fab_no_read || fab_read_grant);
   assign fab_last = fab_go && fab_beat;
@@ -305,7 +314,7 @@ module sfx_out_datapath
   // Sends pulled writeback data to the home and data taken by a crossing
   // snoop to the snooping socket.
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       link_want[e] = ((ctrl_q[e].state == OS_WB_SEND && !dead[e]) ||
                       (ctrl_q[e].snoop_pending && !snoop_dead[e])) &&
           !(link_busy && link_entry == OUT_INDEX_W'(e));
@@ -313,7 +322,7 @@ module sfx_out_datapath
     end
   end
 
-  assign link_first = find_first(link_want);
+  assign link_first = find_first(OUT_ENTRIES'(link_want));
   assign link_space = (link_out_count + OUT_COUNT_W'(link_read_valid)) <
       OUT_COUNT_W'(OUT_FIFO_DEPTH);
   assign link_go = link_read_grant;
@@ -347,12 +356,25 @@ module sfx_out_datapath
     link_pick_header = '0;
     if (link_pick_snoop) begin
       link_pick_header.socket = ctrl_q[link_pick_entry].snoop_socket;
-      link_pick_header.tag    = ctrl_q[link_pick_entry].snoop_tag;
-      link_pick_header.meta   = ctrl_q[link_pick_entry].snoop_meta;
     end else begin
       link_pick_header.socket = info_q[link_pick_entry].home;
-      link_pick_header.tag    = ctrl_q[link_pick_entry].pull_tag;
       link_pick_header.meta   = DMETA_WB_DATA;
+    end
+  end
+
+  // The tag and the snoop's meta are read from the tag RAMs at the pick. The
+  // RAM outputs hold until the next pick, which reads them no earlier than
+  // the cycle of the last beat's read.
+  assign tag_read  = link_pick;
+  assign tag_entry = link_pick_entry;
+
+  always_comb begin
+    link_header_now = link_header;
+    if (link_snoop) begin
+      link_header_now.tag  = snoop_dst.tag;
+      link_header_now.meta = snoop_dst.meta;
+    end else begin
+      link_header_now.tag = pull_tag;
     end
   end
 
@@ -374,7 +396,7 @@ module sfx_out_datapath
 
   always_ff @(posedge clk) begin
     if (link_go) begin
-      link_read_header      <= link_header;
+      link_read_header      <= link_header_now;
       link_read_header.beat <= link_beat;
     end
   end

@@ -2,9 +2,11 @@
 module sfx_out_entry_ctrl
   import sfx_pkg::*;
   import sfx_out_pkg::*;
-(
-    input out_info_t info_q[OUT_ENTRIES],
-    input out_ctrl_t ctrl_q[OUT_ENTRIES],
+#(
+    parameter int ENTRIES = OUT_ENTRIES
+) (
+    input out_info_t info_q[ENTRIES],
+    input out_ctrl_t ctrl_q[ENTRIES],
 
     // ALLOCATION AND RETIREMENT
     input out_alloc_t  alloc,
@@ -13,6 +15,10 @@ module sfx_out_entry_ctrl
     // FABRIC EVENTS
     input logic       comp_ack_valid,
     input out_index_t comp_ack_entry,
+    input logic       wb_push_valid,
+    input out_index_t wb_push_entry,
+    input logic       wb_push_beat,
+    input logic       wb_push_cancel,
     input logic       wb_pop_valid,
     input out_index_t wb_pop_entry,
     input logic       wb_pop_beat,
@@ -22,18 +28,15 @@ module sfx_out_entry_ctrl
     input logic                  link_rsp_valid,
     input out_index_t            link_rsp_entry,
     input logic       [OP_W-1:0] link_rsp_op,
-    input tag_t                  link_rsp_src_tag,
     input logic                  link_dat_valid,
     input out_index_t            link_dat_entry,
     input logic                  link_dat_beat,
     input grant_e                link_dat_grant,
 
     // CROSSING SNOOP
-    input logic             take_valid,
-    input out_index_t       take_entry,
-    input socket_t          take_socket,
-    input tag_t             take_tag,
-    input logic       [1:0] take_meta,
+    input logic       take_valid,
+    input out_index_t take_entry,
+    input socket_t    take_socket,
 
     // SENDS
     input logic       link_req_pick_valid,
@@ -49,64 +52,120 @@ module sfx_out_entry_ctrl
     input logic       link_dat_done_snoop,
 
     // DRAIN
-    input logic [OUT_ENTRIES-1:0] dead,        // home link not usable
-    input logic [OUT_ENTRIES-1:0] snoop_dead,  // link of the snoop data not usable
-    input logic [OUT_ENTRIES-1:0] link_hold,   // buffer read by the link data engine
+    input logic [ENTRIES-1:0] dead,        // home link not usable
+    input logic [ENTRIES-1:0] snoop_dead,  // link of the snoop data not usable
+    input logic [ENTRIES-1:0] link_hold,   // buffer read by the link data engine
 
-    output logic      info_write[OUT_ENTRIES],
-    output out_info_t info_next,
-    output out_ctrl_t ctrl_next [OUT_ENTRIES]
+    output logic                    info_write [ENTRIES],
+    output logic      [ENTRIES-1:0] entry_touch,           // entry may change at this edge
+    output out_info_t               info_next,
+    output out_ctrl_t               ctrl_next  [ENTRIES]
 );
+
+  // EVENT DECODE
+  // Each event names one entry, so it is decoded once here and every entry
+  // reads its own bit.
+  logic [ENTRIES-1:0] retire_hit;
+  logic [ENTRIES-1:0] handover_hit;
+  logic [ENTRIES-1:0] alloc_hit;
+  logic [ENTRIES-1:0] join_hit;
+  logic [ENTRIES-1:0] owner_hit;
+  logic [ENTRIES-1:0] take_hit;
+  logic [ENTRIES-1:0] comp_ack_hit;
+  logic [ENTRIES-1:0] wb_push_hit;
+  logic [ENTRIES-1:0] wb_pop_hit;
+  logic [ENTRIES-1:0] link_rsp_hit;
+  logic [ENTRIES-1:0] link_dat_hit;
+  logic [ENTRIES-1:0] link_req_pick_hit;
+  logic [ENTRIES-1:0] link_rsp_pick_hit;
+  logic [ENTRIES-1:0] fab_rsp_pick_hit;
+  logic [ENTRIES-1:0] fab_dat_done_hit;
+  logic [ENTRIES-1:0] link_dat_done_hit;
+
+  function automatic logic [ENTRIES-1:0] decode(logic valid, out_index_t index);
+    return ENTRIES'(valid) << index;
+  endfunction
+
+  assign retire_hit = decode(retire.valid, retire.entry);
+  assign handover_hit = decode(retire.valid && retire.next_valid, retire.next);
+  assign alloc_hit = decode(alloc.valid, alloc.entry);
+  assign join_hit = decode(alloc.valid && alloc.park, alloc.tail);
+  assign owner_hit = decode(alloc.valid && alloc.park, alloc.owner);
+  assign take_hit = decode(take_valid, take_entry);
+  assign comp_ack_hit = decode(comp_ack_valid, comp_ack_entry);
+  assign wb_push_hit = decode(wb_push_valid, wb_push_entry);
+  assign wb_pop_hit = decode(wb_pop_valid, wb_pop_entry);
+  assign link_rsp_hit = decode(link_rsp_valid, link_rsp_entry);
+  assign link_dat_hit = decode(link_dat_valid, link_dat_entry);
+  assign link_req_pick_hit = decode(link_req_pick_valid, link_req_pick_entry);
+  assign link_rsp_pick_hit = decode(link_rsp_pick_valid, link_rsp_pick_entry);
+  assign fab_rsp_pick_hit = decode(fab_rsp_pick_valid, fab_rsp_pick_entry);
+  assign fab_dat_done_hit = decode(fab_dat_done_valid, fab_dat_done_entry);
+  assign link_dat_done_hit = decode(link_dat_done_valid, link_dat_done_entry);
 
   assign info_next = alloc.info;
 
+  // CLOCK REQUESTS
+  // Taken from the decoded events and the drain conditions rather than from
+  // a compare of the next state, which would sit behind every event.
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_touch[e] = retire_hit[e] || handover_hit[e] || alloc_hit[e] || join_hit[e] ||
+          owner_hit[e] || take_hit[e] || comp_ack_hit[e] || wb_push_hit[e] || wb_pop_hit[e] ||
+          link_rsp_hit[e] || link_dat_hit[e] || link_req_pick_hit[e] || link_rsp_pick_hit[e] ||
+          fab_rsp_pick_hit[e] || fab_dat_done_hit[e] || link_dat_done_hit[e] ||
+          (dead[e] && !link_hold[e]) ||
+          (snoop_dead[e] && !link_hold[e] && ctrl_q[e].snoop_pending);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
       out_ctrl_t c;
-      out_index_t index;
       logic took;
 
-      index = OUT_INDEX_W'(e);
       c = ctrl_q[e];
-      info_write[e] = alloc.valid && alloc.entry == index;
+      info_write[e] = alloc_hit[e];
 
       // RETIRE AND HAND-OVER
-      if (retire.valid && retire.entry == index) c = '0;
-      if (retire.valid && retire.next_valid && retire.next == index) begin
+      if (retire_hit[e]) c = '0;
+      if (handover_hit[e]) begin
         c.state = info_q[e].is_wb ? OS_WB_GO : OS_RD_ISSUE;
         c.tail  = retire.tail;
       end
 
       // ALLOCATION AND WAKE-LIST JOIN
-      if (alloc.valid && alloc.entry == index) begin
+      if (alloc_hit[e]) begin
         c = '0;
         if (alloc.park) c.state = OS_PARKED;
         else if (alloc.info.is_wb) c.state = OS_WB_GO;
         else c.state = OS_RD_ISSUE;
       end
-      if (alloc.valid && alloc.park && alloc.tail == index) begin
+      if (join_hit[e]) begin
         c.next_valid = 1'b1;
         c.next       = alloc.entry;
       end
-      if (alloc.valid && alloc.park && alloc.owner == index) c.tail = alloc.entry;
+      if (owner_hit[e]) c.tail = alloc.entry;
 
       // CROSSING SNOOP TAKES THE DATA
-      took = take_valid && take_entry == index;
+      took = take_hit[e];
       if (took) begin
         c.stale         = 1'b1;
         c.snoop_pending = 1'b1;
         c.snoop_socket  = take_socket;
-        c.snoop_tag     = take_tag;
-        c.snoop_meta    = take_meta;
       end
 
       // REQUESTER COMPACK
-      if (comp_ack_valid && comp_ack_entry == index) begin
+      if (comp_ack_hit[e]) begin
         c.state = c.home_txn ? OS_RD_COMP_ACK : OS_DONE;
       end
 
       // WRITEBACK DATA FROM THE AGENT
-      if (wb_pop_valid && wb_pop_entry == index) begin
+      if (wb_push_hit[e]) begin
+        if (wb_push_cancel) c.wb_pushed = 2'b11;
+        else c.wb_pushed[wb_push_beat] = 1'b1;
+      end
+      if (wb_pop_hit[e]) begin
         if (wb_pop_cancel) begin
           c.state = OS_DONE;
         end else begin
@@ -116,7 +175,7 @@ module sfx_out_entry_ctrl
       end
 
       // LINK RESPONSES
-      if (link_rsp_valid && link_rsp_entry == index) begin
+      if (link_rsp_hit[e]) begin
         case (link_rsp_op)
           LRSP_ERR_COMP: begin
             if (c.state == OS_RD_WAIT) begin
@@ -128,8 +187,7 @@ module sfx_out_entry_ctrl
             end
           end
           LRSP_WB_PULL: begin
-            c.pull_tag = link_rsp_src_tag;
-            c.state    = c.stale ? OS_WB_CANCEL : OS_WB_SEND;
+            c.state = c.stale ? OS_WB_CANCEL : OS_WB_SEND;
           end
           default: begin
             c.home_txn = 1'b0;
@@ -139,7 +197,7 @@ module sfx_out_entry_ctrl
       end
 
       // READ DATA
-      if (link_dat_valid && link_dat_entry == index) begin
+      if (link_dat_hit[e]) begin
         c.beats[link_dat_beat] = 1'b1;
         c.grant = link_dat_grant;
         if (link_dat_grant == GRANT_ERR) c.err = 1'b1;
@@ -147,22 +205,22 @@ module sfx_out_entry_ctrl
       end
 
       // SENDS
-      if (link_req_pick_valid && link_req_pick_entry == index) begin
+      if (link_req_pick_hit[e]) begin
         c.home_txn = 1'b1;
         c.state    = (c.state == OS_RD_ISSUE) ? OS_RD_WAIT : OS_WB_PULL_WAIT;
       end
-      if (link_rsp_pick_valid && link_rsp_pick_entry == index) begin
+      if (link_rsp_pick_hit[e]) begin
         c.state = (c.state == OS_RD_COMP_ACK) ? OS_DONE : OS_WB_COMP_WAIT;
       end
-      if (fab_rsp_pick_valid && fab_rsp_pick_entry == index) begin
+      if (fab_rsp_pick_hit[e]) begin
         if (ctrl_q[e].state == OS_RD_ERR_COMP || dead[e]) begin
           c.state = OS_DONE;
         end else begin
           c.state = OS_WB_DATA_WAIT;
         end
       end
-      if (fab_dat_done_valid && fab_dat_done_entry == index) c.state = OS_RD_ACK_WAIT;
-      if (link_dat_done_valid && link_dat_done_entry == index) begin
+      if (fab_dat_done_hit[e]) c.state = OS_RD_ACK_WAIT;
+      if (link_dat_done_hit[e]) begin
         if (link_dat_done_snoop) c.snoop_pending = 1'b0;
         else c.state = OS_WB_COMP_WAIT;
       end

@@ -3,16 +3,17 @@ module sfx_out_msg_send
   import sfx_pkg::*;
   import sfx_out_pkg::*;
 #(
-    parameter int SOCKETS = 2
+    parameter int SOCKETS = 2,
+    parameter int ENTRIES = OUT_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
 
-    input out_info_t                   info_q   [OUT_ENTRIES],
-    input out_ctrl_t                   ctrl_q   [OUT_ENTRIES],
-    input logic      [OUT_ENTRIES-1:0] dead,
-    input socket_t                     socket_id,
-    input logic      [  MAX_LINKS-1:0] usable,
+    input out_info_t                 info_q   [ENTRIES],
+    input out_ctrl_t                 ctrl_q   [ENTRIES],
+    input logic      [  ENTRIES-1:0] dead,
+    input socket_t                   socket_id,
+    input logic      [MAX_LINKS-1:0] usable,
 
     output logic       link_req_pick_valid,
     output out_index_t link_req_pick_entry,
@@ -21,22 +22,31 @@ module sfx_out_msg_send
     output logic       fab_rsp_pick_valid,
     output out_index_t fab_rsp_pick_entry,
 
+    // PULL TAG RAM, READ AT THE LINK RESPONSE PICK
+    output logic       cancel_tag_read,
+    output out_index_t cancel_tag_entry,
+    input  tag_t       cancel_pull_tag,
+
     sfx_stream_if.src link_req,
     sfx_stream_if.src link_rsp,
     sfx_stream_if.src fab_rsp_out
 );
 
   localparam int FIFO_DEPTH = 2;
-  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int RSP_FIFO_DEPTH = 3;  // one more for the message in the read stage
+  localparam int COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
 
-  logic [OUT_ENTRIES-1:0] want_link_req;
-  logic [OUT_ENTRIES-1:0] want_link_rsp;
-  logic [OUT_ENTRIES-1:0] want_fab_rsp;
+  logic [ENTRIES-1:0] want_link_req;
+  logic [ENTRIES-1:0] want_link_rsp;
+  logic [ENTRIES-1:0] want_fab_rsp;
   logic [OUT_INDEX_W:0] link_req_first;
   logic [OUT_INDEX_W:0] link_rsp_first;
   logic [OUT_INDEX_W:0] fab_rsp_first;
 
   link_msg_t link_req_msg;
+  link_msg_t link_rsp_pick_msg;
+  logic link_rsp_stage_valid;
+  link_msg_t link_rsp_stage;
   link_msg_t link_rsp_msg;
   fab_rsp_t fab_rsp_msg;
 
@@ -54,7 +64,7 @@ module sfx_out_msg_send
 
   // WANTS
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       want_link_req[e] = !dead[e] &&
           (ctrl_q[e].state == OS_RD_ISSUE || ctrl_q[e].state == OS_WB_ISSUE);
       want_link_rsp[e] = !dead[e] &&
@@ -63,13 +73,14 @@ module sfx_out_msg_send
     end
   end
 
-  assign link_req_first = find_first(want_link_req);
-  assign link_rsp_first = find_first(want_link_rsp);
-  assign fab_rsp_first = find_first(want_fab_rsp);
+  assign link_req_first = find_first(OUT_ENTRIES'(want_link_req));
+  assign link_rsp_first = find_first(OUT_ENTRIES'(want_link_rsp));
+  assign fab_rsp_first = find_first(OUT_ENTRIES'(want_fab_rsp));
 
   assign link_req_pick_valid = link_req_first[OUT_INDEX_W] && link_req_count < COUNT_W'(FIFO_DEPTH);
   assign link_req_pick_entry = link_req_first[OUT_INDEX_W-1:0];
-  assign link_rsp_pick_valid = link_rsp_first[OUT_INDEX_W] && link_rsp_count < COUNT_W'(FIFO_DEPTH);
+  assign link_rsp_pick_valid = link_rsp_first[OUT_INDEX_W] &&
+      link_rsp_count + COUNT_W'(link_rsp_stage_valid) < COUNT_W'(RSP_FIFO_DEPTH);
   assign link_rsp_pick_entry = link_rsp_first[OUT_INDEX_W-1:0];
   assign fab_rsp_pick_valid = fab_rsp_first[OUT_INDEX_W] && fab_rsp_count < COUNT_W'(FIFO_DEPTH);
   assign fab_rsp_pick_entry = fab_rsp_first[OUT_INDEX_W-1:0];
@@ -89,18 +100,33 @@ module sfx_out_msg_send
   end
 
   // LINK RESPONSE
+  // A WbCancel names the home's pull tag, which is read from its RAM at the
+  // pick, so a response is queued one cycle after its pick.
   always_comb begin
-    link_rsp_msg         = '0;
-    link_rsp_msg.socket  = info_q[link_rsp_pick_entry].home;
-    link_rsp_msg.vc      = VC_RSP;
-    link_rsp_msg.addr    = info_q[link_rsp_pick_entry].addr;
-    link_rsp_msg.src_tag = '{space: TAG_OUT, index: link_rsp_pick_entry};
-    if (ctrl_q[link_rsp_pick_entry].state == OS_WB_CANCEL) begin
-      link_rsp_msg.op      = LRSP_WB_CANCEL;
-      link_rsp_msg.dst_tag = ctrl_q[link_rsp_pick_entry].pull_tag;
-    end else begin
-      link_rsp_msg.op = LRSP_COMP_ACK;
-    end
+    link_rsp_pick_msg         = '0;
+    link_rsp_pick_msg.socket  = info_q[link_rsp_pick_entry].home;
+    link_rsp_pick_msg.vc      = VC_RSP;
+    link_rsp_pick_msg.addr    = info_q[link_rsp_pick_entry].addr;
+    link_rsp_pick_msg.src_tag = '{space: TAG_OUT, index: link_rsp_pick_entry};
+    if (ctrl_q[link_rsp_pick_entry].state == OS_WB_CANCEL) link_rsp_pick_msg.op = LRSP_WB_CANCEL;
+    else link_rsp_pick_msg.op = LRSP_COMP_ACK;
+  end
+
+  assign cancel_tag_read  = link_rsp_pick_valid;
+  assign cancel_tag_entry = link_rsp_pick_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_rsp_stage_valid <= 1'b0;
+    else link_rsp_stage_valid <= link_rsp_pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_rsp_pick_valid) link_rsp_stage <= link_rsp_pick_msg;
+  end
+
+  always_comb begin
+    link_rsp_msg = link_rsp_stage;
+    if (link_rsp_stage.op == LRSP_WB_CANCEL) link_rsp_msg.dst_tag = cancel_pull_tag;
   end
 
   // FABRIC RESPONSE
@@ -139,11 +165,11 @@ module sfx_out_msg_send
 
   sfx_fabric_fifo #(
       .T    (link_msg_t),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(RSP_FIFO_DEPTH)
   ) u_link_rsp_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (link_rsp_pick_valid),
+      .push     (link_rsp_stage_valid),
       .push_data(link_rsp_msg),
       .pop      (!link_rsp_empty && (link_rsp.ready || !link_rsp_head_ok)),
       .head     (link_rsp_head),

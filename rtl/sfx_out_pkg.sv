@@ -3,7 +3,6 @@ package sfx_out_pkg;
   import sfx_pkg::*;
 
   localparam int OUT_INDEX_W = 6;  // entry index
-  localparam int OUT_ROW_W = OUT_INDEX_W + 1;  // buffer row, entry * 2 + beat
 
   typedef logic [OUT_INDEX_W-1:0] out_index_t;
 
@@ -44,16 +43,20 @@ package sfx_out_pkg;
     logic       drop_data;      // isolated writeback: accept the data, send nothing
     grant_e     grant;
     logic [1:0] beats;          // data beats written to the buffer
+    logic [1:0] wb_pushed;      // writeback beats taken from the agent, both set by a cancel
     logic       stale;          // writeback data taken by a crossing snoop
-    tag_t       pull_tag;       // home's inbound entry from LRSP_WB_PULL
     logic       snoop_pending;  // snoop data flits owed
     socket_t    snoop_socket;
-    tag_t       snoop_tag;
-    logic [1:0] snoop_meta;
     logic       next_valid;
     out_index_t next;           // next waiter on the wake list
     out_index_t tail;           // last waiter, valid in the owner while next_valid
   } out_ctrl_t;
+
+  // where data taken by a crossing snoop goes, kept in a RAM
+  typedef struct packed {
+    tag_t       tag;
+    logic [1:0] meta;
+  } out_snoop_dst_t;
 
   // retire port event, one per cycle
   typedef struct packed {

@@ -2,16 +2,18 @@
 module sfx_out_search
   import sfx_pkg::*;
   import sfx_out_pkg::*;
-(
+#(
+    parameter int ENTRIES = OUT_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
-    input  out_info_t                    info_q     [OUT_ENTRIES],
-    input  out_ctrl_t                    ctrl_q     [OUT_ENTRIES],
-    output logic       [OUT_ENTRIES-1:0] snoop_mask,
-    output line_addr_t                   snoop_addr,
-    input  logic                         snoop_hit,
-    input  out_index_t                   snoop_index,
+    input  out_info_t                info_q     [ENTRIES],
+    input  out_ctrl_t                ctrl_q     [ENTRIES],
+    output logic       [ENTRIES-1:0] snoop_mask,
+    output line_addr_t               snoop_addr,
+    input  logic                     snoop_hit,
+    input  out_index_t               snoop_index,
 
     input logic       retire_valid,
     input out_index_t retire_entry,
@@ -33,7 +35,7 @@ module sfx_out_search
   // Only the active writeback of a line answers. Read entries and parked
   // writebacks are not a crossing.
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       snoop_mask[e] = info_q[e].is_wb && ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
     end
   end

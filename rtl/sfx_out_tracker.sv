@@ -4,6 +4,7 @@ module sfx_out_tracker
   import sfx_out_pkg::*;
 #(
     parameter  int SOCKETS = 2,
+    parameter  int ENTRIES = OUT_ENTRIES,  // 64 is the only shipped size
     localparam int LINKS   = SOCKETS - 1
 ) (
     input logic clk,
@@ -28,20 +29,25 @@ module sfx_out_tracker
 
   localparam int ERR_SOURCES = 5;
 
+  // A reduced build (ENTRIES below GROUPS) puts one entry in each of the
+  // first ENTRIES groups and leaves the rest without entries.
+  localparam int GROUP_ENTRIES = (ENTRIES >= GROUPS) ? ENTRIES / GROUPS : 1;
+  localparam int USED_GROUPS = ENTRIES / GROUP_ENTRIES;
+
   // ENTRY STATE
-  out_info_t info_q[OUT_ENTRIES];
-  out_ctrl_t ctrl_q[OUT_ENTRIES];
+  out_info_t info_q[ENTRIES];
+  out_ctrl_t ctrl_q[ENTRIES];
   out_info_t info_next;
-  out_ctrl_t ctrl_next[OUT_ENTRIES];
-  logic info_write[OUT_ENTRIES];
-  line_addr_t entry_addr[OUT_ENTRIES];
-  out_index_t entry_tail[OUT_ENTRIES];
-  logic [OUT_ENTRIES-1:0] entry_free;
-  logic [OUT_ENTRIES-1:0] entry_active;
-  logic [OUT_ENTRIES-1:0] entry_next_valid;
-  logic [OUT_ENTRIES-1:0] entry_change;
-  logic [OUT_ENTRIES-1:0] dead;
-  logic [OUT_ENTRIES-1:0] snoop_dead;
+  out_ctrl_t ctrl_next[ENTRIES];
+  logic info_write[ENTRIES];
+  line_addr_t entry_addr[ENTRIES];
+  out_index_t entry_tail[ENTRIES];
+  logic [ENTRIES-1:0] entry_free;
+  logic [ENTRIES-1:0] entry_active;
+  logic [ENTRIES-1:0] entry_next_valid;
+  logic [ENTRIES-1:0] entry_touch;
+  logic [ENTRIES-1:0] dead;
+  logic [ENTRIES-1:0] snoop_dead;
   logic [MAX_LINKS-1:0] usable;
 
   // ALLOCATION
@@ -61,12 +67,15 @@ module sfx_out_tracker
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RETIREMENT
-  logic [OUT_ENTRIES-1:0] retire_want;
+  logic [ENTRIES-1:0] retire_want;
   logic [OUT_INDEX_W:0] retire_first;
+  out_index_t retire_pick;
+  logic retire_join;  // this cycle's allocation joins behind the chosen entry
+  logic retire_owner;  // and the chosen entry owns its line
   out_retire_t retire;
 
   // SEARCH
-  logic [OUT_ENTRIES-1:0] snoop_mask;
+  logic [ENTRIES-1:0] snoop_mask;
   line_addr_t snoop_addr;
   logic snoop_hit;
   out_index_t snoop_index;
@@ -78,7 +87,8 @@ module sfx_out_tracker
 
   // INPUT EVENTS
   tag_t fab_rsp_tag;
-  logic [OUT_ENTRIES-1:0] wb_match;
+  logic [ENTRIES-1:0] wb_match;
+  logic [OUT_INDEX_W:0] wb_match_first;
   logic wb_match_hit;
   out_index_t wb_match_index;
   out_index_t link_rsp_entry;
@@ -100,6 +110,18 @@ module sfx_out_tracker
   logic link_dat_valid;
   logic link_dat_bad;
 
+  // TAG RAMS
+  localparam int RAM_ADDR_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  logic pull_write;
+  out_snoop_dst_t snoop_write_data;
+  logic data_tag_read;
+  out_index_t data_tag_entry;
+  tag_t data_pull_tag;
+  out_snoop_dst_t snoop_dst;
+  logic cancel_tag_read;
+  out_index_t cancel_tag_entry;
+  tag_t cancel_pull_tag;
+
   // SENDS
   logic link_req_pick_valid;
   out_index_t link_req_pick_entry;
@@ -112,7 +134,7 @@ module sfx_out_tracker
   logic link_dat_done_valid;
   out_index_t link_dat_done_entry;
   logic link_dat_done_snoop;
-  logic [OUT_ENTRIES-1:0] link_hold;
+  logic [ENTRIES-1:0] link_hold;
 
   // ERRORS
   logic [ERR_SOURCES-1:0] err_event;
@@ -126,22 +148,24 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // ENTRY TABLE
   // ---------------------------------------------------------------------------
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic      bank_info_write[GROUP_SIZE];
-    out_info_t bank_info_next [GROUP_SIZE];
-    out_ctrl_t bank_ctrl_next [GROUP_SIZE];
-    out_info_t bank_info_q    [GROUP_SIZE];
-    out_ctrl_t bank_ctrl_q    [GROUP_SIZE];
+  for (genvar g = 0; g < USED_GROUPS; g++) begin : g_group
+    logic      bank_info_write[GROUP_ENTRIES];
+    out_info_t bank_info_next [GROUP_ENTRIES];
+    out_ctrl_t bank_ctrl_next [GROUP_ENTRIES];
+    out_info_t bank_info_q    [GROUP_ENTRIES];
+    out_ctrl_t bank_ctrl_q    [GROUP_ENTRIES];
 
-    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_entry
-      assign bank_info_write[i]     = info_write[g*GROUP_SIZE+i];
-      assign bank_info_next[i]      = info_next;
-      assign bank_ctrl_next[i]      = ctrl_next[g*GROUP_SIZE+i];
-      assign info_q[g*GROUP_SIZE+i] = bank_info_q[i];
-      assign ctrl_q[g*GROUP_SIZE+i] = bank_ctrl_q[i];
+    for (genvar i = 0; i < GROUP_ENTRIES; i++) begin : g_entry
+      assign bank_info_write[i]        = info_write[g*GROUP_ENTRIES+i];
+      assign bank_info_next[i]         = info_next;
+      assign bank_ctrl_next[i]         = ctrl_next[g*GROUP_ENTRIES+i];
+      assign info_q[g*GROUP_ENTRIES+i] = bank_info_q[i];
+      assign ctrl_q[g*GROUP_ENTRIES+i] = bank_ctrl_q[i];
     end
 
-    sfx_out_entry_bank u_bank (
+    sfx_out_entry_bank #(
+        .SIZE(GROUP_ENTRIES)
+    ) u_bank (
         .group_clk (group_clk[g]),
         .rst_n     (rst_n),
         .info_write(bank_info_write),
@@ -153,17 +177,15 @@ module sfx_out_tracker
 
     // A group's clock must run for reset and for every edge that changes one
     // of its entries.
-    assign group_req[g] = !rst_n || |entry_change[g*GROUP_SIZE+:GROUP_SIZE];
+    assign group_req[g] = !rst_n || |entry_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES];
+  end
+
+  for (genvar g = USED_GROUPS; g < GROUPS; g++) begin : g_empty_group
+    assign group_req[g] = !rst_n;
   end
 
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
-      entry_change[e] = info_write[e] || (ctrl_next[e] != ctrl_q[e]);
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       entry_addr[e] = info_q[e].addr;
       entry_tail[e] = ctrl_q[e].tail;
       entry_free[e] = ctrl_q[e].state == OS_FREE;
@@ -194,7 +216,9 @@ module sfx_out_tracker
 
   assign arb.pop = grant;
 
-  sfx_out_alloc u_alloc (
+  sfx_out_alloc #(
+      .ENTRIES(ENTRIES)
+  ) u_alloc (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .grant_valid               (grant_valid),
@@ -217,7 +241,9 @@ module sfx_out_tracker
       .bypass_handover           (bypass_handover)
   );
 
-  sfx_out_cam u_cam (
+  sfx_out_cam #(
+      .ENTRIES(ENTRIES)
+  ) u_cam (
       .addr       (entry_addr),
       .alloc_mask (entry_active),
       .alloc_addr (cam_addr),
@@ -233,21 +259,31 @@ module sfx_out_tracker
   // RETIRE PORT
   // ---------------------------------------------------------------------------
   // One entry retires per cycle, so the allocation stage has a single
-  // retirement and hand-over to account for.
+  // retirement and hand-over to account for. The entry is chosen one cycle
+  // before it retires, and the allocation of the choosing cycle may join its
+  // wake list, so that allocation is applied to the chosen list here.
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
-      retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending;
+    for (int e = 0; e < ENTRIES; e++) begin
+      retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending &&
+          !(retire.valid && retire.entry == OUT_INDEX_W'(e));
     end
   end
 
-  assign retire_first = find_first(retire_want);
+  assign retire_first = find_first(OUT_ENTRIES'(retire_want));
+  assign retire_pick  = retire_first[OUT_INDEX_W-1:0];
+  assign retire_join  = alloc.valid && alloc.park && alloc.tail == retire_pick;
+  assign retire_owner = alloc.valid && alloc.park && alloc.owner == retire_pick;
 
-  always_comb begin
-    retire.valid      = retire_first[OUT_INDEX_W];
-    retire.entry      = retire_first[OUT_INDEX_W-1:0];
-    retire.next_valid = ctrl_q[retire.entry].next_valid;
-    retire.next       = ctrl_q[retire.entry].next;
-    retire.tail       = ctrl_q[retire.entry].tail;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire <= '0;
+    end else begin
+      retire.valid      <= retire_first[OUT_INDEX_W];
+      retire.entry      <= retire_pick;
+      retire.next_valid <= ctrl_q[retire_pick].next_valid || retire_join;
+      retire.next       <= retire_join ? alloc.entry : ctrl_q[retire_pick].next;
+      retire.tail       <= retire_owner ? alloc.entry : ctrl_q[retire_pick].tail;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -263,22 +299,24 @@ module sfx_out_tracker
 
   // WbGo carries only the agent's own tag, so writeback beats come back with
   // that tag and are matched on requester and tag among the entries that
-  // wait for writeback data.
+  // wait for writeback data. The entry leaves that state only when the beat
+  // leaves the FIFO, so a beat is also checked against the beats already
+  // taken, and a repeated beat or a late cancel is logged instead of being
+  // applied to an entry that may have retired by then.
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       wb_match[e] = ctrl_q[e].state == OS_WB_DATA_WAIT && info_q[e].src == fab_dat_in.data.src &&
-          info_q[e].txn == tag_t'(fab_dat_in.data.tag);
+          info_q[e].txn == tag_t'(fab_dat_in.data.tag) &&
+          (fab_dat_in.data.op == FDAT_WB_CANCEL ? ctrl_q[e].wb_pushed == 2'b00 :
+                                                  !ctrl_q[e].wb_pushed[fab_dat_in.data.beat]);
     end
   end
 
-  always_comb begin
-    wb_match_index = '0;
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
-      if (wb_match[e]) wb_match_index = wb_match_index | OUT_INDEX_W'(e);
-    end
-  end
-
-  assign wb_match_hit = |wb_match;
+  // An agent that reuses a tag while it is outstanding makes two entries
+  // match, so the lowest one is taken rather than an OR of both indices.
+  assign wb_match_first = find_first(OUT_ENTRIES'(wb_match));
+  assign wb_match_hit = wb_match_first[OUT_INDEX_W];
+  assign wb_match_index = wb_match_first[OUT_INDEX_W-1:0];
 
   assign wb_push_valid = fab_dat_in.valid && fab_dat_in.ready && wb_match_hit &&
       (fab_dat_in.data.op == FDAT_WB_DATA || fab_dat_in.data.op == FDAT_WB_CANCEL);
@@ -291,6 +329,7 @@ module sfx_out_tracker
   // entry's state is dropped and logged.
   assign link_rsp_in.ready = 1'b1;
   assign link_dat_in.ready = 1'b1;
+
   assign link_rsp_entry = link_rsp_in.data.dst_tag.index;
   assign link_dat_entry = link_dat_in.data.tag.index;
 
@@ -326,13 +365,19 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // ENTRY CONTROL
   // ---------------------------------------------------------------------------
-  sfx_out_entry_ctrl u_ctrl (
+  sfx_out_entry_ctrl #(
+      .ENTRIES(ENTRIES)
+  ) u_ctrl (
       .info_q             (info_q),
       .ctrl_q             (ctrl_q),
       .alloc              (alloc),
       .retire             (retire),
       .comp_ack_valid     (comp_ack_valid),
       .comp_ack_entry     (fab_rsp_tag.index),
+      .wb_push_valid      (wb_push_valid),
+      .wb_push_entry      (wb_match_index),
+      .wb_push_beat       (fab_dat_in.data.beat),
+      .wb_push_cancel     (fab_dat_in.data.op == FDAT_WB_CANCEL),
       .wb_pop_valid       (wb_pop_valid),
       .wb_pop_entry       (wb_pop_entry),
       .wb_pop_beat        (wb_pop_beat),
@@ -340,7 +385,6 @@ module sfx_out_tracker
       .link_rsp_valid     (link_rsp_valid),
       .link_rsp_entry     (link_rsp_entry),
       .link_rsp_op        (link_rsp_in.data.op),
-      .link_rsp_src_tag   (link_rsp_in.data.src_tag),
       .link_dat_valid     (link_dat_valid),
       .link_dat_entry     (link_dat_entry),
       .link_dat_beat      (link_dat_in.data.beat),
@@ -348,8 +392,6 @@ module sfx_out_tracker
       .take_valid         (take_valid),
       .take_entry         (take_entry),
       .take_socket        (take_socket),
-      .take_tag           (take_tag),
-      .take_meta          (take_meta),
       .link_req_pick_valid(link_req_pick_valid),
       .link_req_pick_entry(link_req_pick_entry),
       .link_rsp_pick_valid(link_rsp_pick_valid),
@@ -365,15 +407,65 @@ module sfx_out_tracker
       .snoop_dead         (snoop_dead),
       .link_hold          (link_hold),
       .info_write         (info_write),
+      .entry_touch        (entry_touch),
       .info_next          (info_next),
       .ctrl_next          (ctrl_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TAG RAMS
+  // ---------------------------------------------------------------------------
+  // Tags that are written by one event and read only when a message is
+  // built. The home's pull tag has one copy for the link data engine and one
+  // for the WbCancel sender.
+  assign pull_write = link_rsp_valid && link_rsp_in.data.op == LRSP_WB_PULL;
+  assign snoop_write_data = '{tag: take_tag, meta: take_meta};
+
+  sfx_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(TAG_W)
+  ) u_pull_tag_data (
+      .clk  (clk),
+      .wen  (pull_write),
+      .waddr(RAM_ADDR_W'(link_rsp_entry)),
+      .wdata(link_rsp_in.data.src_tag),
+      .ren  (data_tag_read),
+      .raddr(RAM_ADDR_W'(data_tag_entry)),
+      .rdata(data_pull_tag)
+  );
+
+  sfx_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(TAG_W)
+  ) u_pull_tag_cancel (
+      .clk  (clk),
+      .wen  (pull_write),
+      .waddr(RAM_ADDR_W'(link_rsp_entry)),
+      .wdata(link_rsp_in.data.src_tag),
+      .ren  (cancel_tag_read),
+      .raddr(RAM_ADDR_W'(cancel_tag_entry)),
+      .rdata(cancel_pull_tag)
+  );
+
+  sfx_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH($bits(out_snoop_dst_t))
+  ) u_snoop_dst (
+      .clk  (clk),
+      .wen  (take_valid),
+      .waddr(RAM_ADDR_W'(take_entry)),
+      .wdata(snoop_write_data),
+      .ren  (data_tag_read),
+      .raddr(RAM_ADDR_W'(data_tag_entry)),
+      .rdata(snoop_dst)
   );
 
   // ---------------------------------------------------------------------------
   // SENDS AND DATA
   // ---------------------------------------------------------------------------
   sfx_out_msg_send #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS(SOCKETS),
+      .ENTRIES(ENTRIES)
   ) u_send (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -388,13 +480,17 @@ module sfx_out_tracker
       .link_rsp_pick_entry(link_rsp_pick_entry),
       .fab_rsp_pick_valid (fab_rsp_pick_valid),
       .fab_rsp_pick_entry (fab_rsp_pick_entry),
+      .cancel_tag_read    (cancel_tag_read),
+      .cancel_tag_entry   (cancel_tag_entry),
+      .cancel_pull_tag    (cancel_pull_tag),
       .link_req           (link_req),
       .link_rsp           (link_rsp),
       .fab_rsp_out        (fab_rsp_out)
   );
 
   sfx_out_datapath #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS(SOCKETS),
+      .ENTRIES(ENTRIES)
   ) u_datapath (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -424,6 +520,10 @@ module sfx_out_tracker
       .link_dat_done_entry(link_dat_done_entry),
       .link_dat_done_snoop(link_dat_done_snoop),
       .link_hold          (link_hold),
+      .tag_read           (data_tag_read),
+      .tag_entry          (data_tag_entry),
+      .pull_tag           (data_pull_tag),
+      .snoop_dst          (snoop_dst),
       .fab_dat_out        (fab_dat_out),
       .link_dat           (link_dat)
   );
@@ -431,7 +531,9 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // SEARCH PORT
   // ---------------------------------------------------------------------------
-  sfx_out_search u_search (
+  sfx_out_search #(
+      .ENTRIES(ENTRIES)
+  ) u_search (
       .clk         (clk),
       .rst_n       (rst_n),
       .info_q      (info_q),

@@ -1,12 +1,18 @@
+[tasks]
+cam4
+cam8
+
 [options]
 mode bmc
-depth 12
+cam4: depth 12
+cam8: depth 10
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -f out_track.f --top sfx_out_track_fv
+cam4: read_slang -f out_track.f --top sfx_out_track_fv -G ENTRIES=4
+cam8: read_slang -f out_track.f --top sfx_out_track_fv -G ENTRIES=8
 hierarchy -top sfx_out_track_fv
 proc
 flatten

@@ -2,41 +2,43 @@
 module sfx_out_track_fv
   import sfx_pkg::*;
   import sfx_out_pkg::*;
-(
+#(
+    parameter int ENTRIES = 4
+) (
     input logic clk,
     input logic rst_n,
 
     // requesters
     input logic        [REQUESTERS-1:0] req_valid,
-    input fab_req_op_e                  req_op      [REQUESTERS],
-    input logic        [REQUESTERS-1:0] req_line,  // one of two lines
-    input tag_t                         req_txn     [REQUESTERS],
-    input socket_t                      req_home    [REQUESTERS],
+    input fab_req_op_e                  req_op   [REQUESTERS],
+    input logic        [REQUESTERS-1:0] req_line,               // one of two lines
+    input tag_t                         req_txn  [REQUESTERS],
+    input socket_t                      req_home [REQUESTERS],
 
     // fabric and link inputs
-    input logic     fab_rsp_valid,
-    input fab_rsp_t fab_rsp,
-    input logic     fab_dat_valid,
-    input fab_dat_t fab_dat,
-    input logic     link_rsp_valid,
-    input link_msg_t link_rsp,
-    input logic     link_dat_valid,
-    input link_dat_t link_dat,
-    input logic [4:0] out_ready,  // fab_rsp, fab_dat, link_req, link_rsp, link_dat
+    input logic            fab_rsp_valid,
+    input fab_rsp_t        fab_rsp,
+    input logic            fab_dat_valid,
+    input fab_dat_t        fab_dat,
+    input logic            link_rsp_valid,
+    input link_msg_t       link_rsp,
+    input logic            link_dat_valid,
+    input link_dat_t       link_dat,
+    input logic      [4:0] out_ready,       // fab_rsp, fab_dat, link_req, link_rsp, link_dat
 
     // crossing snoops
-    input logic       search_valid,
-    input logic       search_line,
-    input logic       search_take,
-    input socket_t    search_socket,
-    input tag_t       search_tag,
-    input logic [1:0] search_meta,
+    input logic          search_valid,
+    input logic          search_line,
+    input logic          search_take,
+    input socket_t       search_socket,
+    input tag_t          search_tag,
+    input logic    [1:0] search_meta,
 
     // configuration
-    input socket_t     socket_id,
-    input logic [15:0] rotate_quantum,
-    input logic        isolated,
-    input logic        link_usable,
+    input socket_t        socket_id,
+    input logic    [15:0] rotate_quantum,
+    input logic           isolated,
+    input logic           link_usable,
 
     // entries watched by the properties
     input out_index_t first_entry,
@@ -71,6 +73,7 @@ module sfx_out_track_fv
   always_comb begin
     assume (rst_n == !first_cycle);
     assume (first_entry != second_entry);
+    assume (int'(first_entry) < ENTRIES && int'(second_entry) < ENTRIES);
     if (!first_cycle) begin
       assume (socket_id == socket_id_q);
       assume (rotate_quantum == rotate_quantum_q);
@@ -92,39 +95,57 @@ module sfx_out_track_fv
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(fab_rsp_t)) fab_rsp_in (
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) fab_rsp_in (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(fab_dat_t)) fab_dat_in (
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) fab_dat_in (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(fab_rsp_t)) fab_rsp_out (
+  sfx_stream_if #(
+      .T(fab_rsp_t)
+  ) fab_rsp_out (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(fab_dat_t)) fab_dat_out (
+  sfx_stream_if #(
+      .T(fab_dat_t)
+  ) fab_dat_out (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(link_msg_t)) link_req_out (
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) link_req_out (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(link_msg_t)) link_rsp_out (
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) link_rsp_out (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(link_dat_t)) link_dat_out (
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) link_dat_out (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(link_msg_t)) link_rsp_in (
+  sfx_stream_if #(
+      .T(link_msg_t)
+  ) link_rsp_in (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sfx_stream_if #(.T(link_dat_t)) link_dat_in (
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) link_dat_in (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -134,17 +155,17 @@ module sfx_out_track_fv
   );
 
   always_comb begin
-    cfg.socket_id       = socket_id;
-    cfg.addr_map        = '{default: '0};
-    cfg.rotate_quantum  = rotate_quantum;
-    cfg.replay_limit    = 8'd8;
-    cfg.bi_pack_timeout = 8'd16;
+    cfg.socket_id         = socket_id;
+    cfg.addr_map          = '{default: '0};
+    cfg.rotate_quantum    = rotate_quantum;
+    cfg.replay_limit      = 8'd8;
+    cfg.bi_pack_timeout   = 8'd16;
     cfg.filter_wake_delay = 8'd8;
-    cfg.standby_idle    = 16'd64;
-    cfg.sleep_idle      = 16'd1024;
-    cfg.pm_enable       = 1'b0;
-    cfg.group_force_on  = '0;
-    cfg.isolated        = isolated;
+    cfg.standby_idle      = 16'd64;
+    cfg.sleep_idle        = 16'd1024;
+    cfg.pm_enable         = 1'b0;
+    cfg.group_force_on    = '0;
+    cfg.isolated          = isolated;
   end
 
   always_comb begin
@@ -185,7 +206,8 @@ module sfx_out_track_fv
   // group's clock requested, so an open gate adds no behaviour.
   /* verilator lint_off PINCONNECTEMPTY */
   sfx_out_tracker #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS(SOCKETS),
+      .ENTRIES(ENTRIES)
   ) u_tracker (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -211,10 +233,10 @@ module sfx_out_track_fv
   // ---------------------------------------------------------------------------
   // ENTRY VIEW
   // ---------------------------------------------------------------------------
-  logic [OUT_ENTRIES-1:0] active;
-  logic [OUT_ENTRIES-1:0] parked;
-  logic [OUT_ENTRIES-1:0] points_at_first;  // entries whose next is the first entry
-  logic [OUT_ENTRIES-1:0] owns_first_line;  // active entries on the first entry's line
+  logic [ENTRIES-1:0] active;
+  logic [ENTRIES-1:0] parked;
+  logic [ENTRIES-1:0] points_at_first;  // entries whose next is the first entry
+  logic [ENTRIES-1:0] owns_first_line;  // active entries on the first entry's line
   out_retire_t retire;
   out_alloc_t alloc;
 
@@ -222,7 +244,7 @@ module sfx_out_track_fv
   assign alloc  = u_tracker.alloc;
 
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       active[e] = u_tracker.entry_active[e];
       parked[e] = u_tracker.ctrl_q[e].state == OS_PARKED;
       points_at_first[e] = u_tracker.ctrl_q[e].state != OS_FREE &&

@@ -39,6 +39,7 @@ module tb_out_tracker;
   int p_stray = 0;  // messages that match no entry
   int last_stray = -100;
   int strays_sent = 0;
+  bit strays_stopped = 0;  // no strays in the final cycles, so that each one is logged
   int stray_events = 0;
   int fatal_cycle = -1;
   int reset_cycle = -1;  // reset in mid-traffic
@@ -1331,7 +1332,7 @@ module tb_out_tracker;
         item.owner.home_replied = 1'b1;
         item.owner.home_poison  = item.owner.grant == GRANT_ERR;
       end
-    end else if (p_stray > 0 && cycle > last_stray + 8 && chance(p_stray)) begin
+    end else if (p_stray > 0 && !strays_stopped && cycle > last_stray + 8 && chance(p_stray)) begin
       // a flit from a socket that homes nothing here matches no entry
       last_stray = cycle;
       strays_sent++;
@@ -1344,7 +1345,9 @@ module tb_out_tracker;
           data: '0
       };
     end
-    if (p_stray > 0 && !rsp_driven && cycle > last_stray + 8 && chance(p_stray)) begin
+    if (p_stray > 0 && !strays_stopped && !rsp_driven && cycle > last_stray + 8 && chance(
+            p_stray
+        )) begin
       // so does a writeback completion for an entry in another tag space
       link_msg_t msg;
       msg = '0;
@@ -1358,7 +1361,7 @@ module tb_out_tracker;
       ls_ot_rsp.valid <= 1'b1;
       ls_ot_rsp.data  <= msg;
     end
-    if (p_stray > 0 && cycle > last_stray + 8 && chance(
+    if (p_stray > 0 && !strays_stopped && cycle > last_stray + 8 && chance(
             p_stray
         ) && !outstanding.exists(
             (REQUESTERS - 1) * MAX_TXN + MAX_TXN - 1
@@ -2009,6 +2012,7 @@ module tb_out_tracker;
         end
       end
     end
+    strays_stopped = 1'b1;
     repeat (100) @(posedge clk);
     final_checks();
   end

@@ -2,11 +2,15 @@
 module sfx_out_tracker_chk
   import sfx_pkg::*;
   import sfx_out_pkg::*;
-(
+#(
+    parameter int ENTRIES = OUT_ENTRIES
+) (
     input logic                     clk,
     input logic                     rst_n,
-    input out_info_t                info_q           [OUT_ENTRIES],
-    input out_ctrl_t                ctrl_q           [OUT_ENTRIES],
+    input out_info_t                info_q           [ENTRIES],
+    input out_ctrl_t                ctrl_q           [ENTRIES],
+    input out_ctrl_t                ctrl_next        [ENTRIES],
+    input logic                     info_write       [ENTRIES],
     input out_alloc_t               alloc,
     input out_retire_t              retire,
     input logic        [GROUPS-1:0] group_req,
@@ -42,14 +46,21 @@ module sfx_out_tracker_chk
     else reset_edges <= 0;
   end
 
+  localparam int GROUP_ENTRIES = (ENTRIES >= GROUPS) ? ENTRIES / GROUPS : 1;
+
+  function automatic int group_of(out_index_t entry);
+    return int'(entry) / GROUP_ENTRIES;
+  endfunction
+
   logic cam_unique;
+  logic changes_ok;
   logic lists_ok;
-  logic [OUT_ENTRIES-1:0] active;
-  logic [OUT_ENTRIES-1:0] parked;
+  logic [ENTRIES-1:0] active;
+  logic [ENTRIES-1:0] parked;
   int free_entries;
 
   always_comb begin
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
       parked[e] = ctrl_q[e].state == OS_PARKED;
     end
@@ -58,8 +69,8 @@ module sfx_out_tracker_chk
   // CAM UNIQUENESS
   always_comb begin
     cam_unique = 1'b1;
-    for (int a = 0; a < OUT_ENTRIES; a++) begin
-      for (int b = a + 1; b < OUT_ENTRIES; b++) begin
+    for (int a = 0; a < ENTRIES; a++) begin
+      for (int b = a + 1; b < ENTRIES; b++) begin
         if (active[a] && active[b] && info_q[a].addr == info_q[b].addr) cam_unique = 1'b0;
       end
     end
@@ -70,25 +81,25 @@ module sfx_out_tracker_chk
   // from an owner of its own line, and the owner's tail must be the last
   // entry reached. A list longer than the pool has a loop.
   always_comb begin
-    int reached[OUT_ENTRIES];
+    int reached[ENTRIES];
     lists_ok = 1'b1;
-    for (int e = 0; e < OUT_ENTRIES; e++) reached[e] = 0;
-    for (int o = 0; o < OUT_ENTRIES; o++) begin
+    for (int e = 0; e < ENTRIES; e++) reached[e] = 0;
+    for (int o = 0; o < ENTRIES; o++) begin
       if (active[o] && ctrl_q[o].next_valid) begin
         int current;
         int steps;
         current = o;
         steps   = 0;
-        while (ctrl_q[current].next_valid && steps < OUT_ENTRIES) begin
+        while (ctrl_q[current].next_valid && steps < ENTRIES) begin
           current = int'(ctrl_q[current].next);
           steps++;
           reached[current]++;
           if (!parked[current] || info_q[current].addr != info_q[o].addr) lists_ok = 1'b0;
         end
-        if (steps >= OUT_ENTRIES || current != int'(ctrl_q[o].tail)) lists_ok = 1'b0;
+        if (steps >= ENTRIES || current != int'(ctrl_q[o].tail)) lists_ok = 1'b0;
       end
     end
-    for (int e = 0; e < OUT_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       if (parked[e] && reached[e] != 1) lists_ok = 1'b0;
       if (!parked[e] && reached[e] != 0) lists_ok = 1'b0;
     end
@@ -96,7 +107,7 @@ module sfx_out_tracker_chk
 
   always_comb begin
     free_entries = 0;
-    for (int e = 0; e < OUT_ENTRIES; e++) free_entries += int'(ctrl_q[e].state == OS_FREE);
+    for (int e = 0; e < ENTRIES; e++) free_entries += int'(ctrl_q[e].state == OS_FREE);
   end
 
   // INVARIANTS
@@ -129,19 +140,39 @@ module sfx_out_tracker_chk
 
   // GROUP CLOCK REQUESTS
   a_group_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc.valid |-> group_req[alloc.entry[OUT_INDEX_W-1-:3]])
+  assert property (@(posedge clk) disable iff (!rst_n) alloc.valid |-> group_req[group_of(
+      alloc.entry
+  )])
   else $error("allocation into a group whose clock is off");
 
   a_group_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   retire.valid |-> group_req[retire.entry[OUT_INDEX_W-1-:3]])
+  assert property (@(posedge clk) disable iff (!rst_n) retire.valid |-> group_req[group_of(
+      retire.entry
+  )])
   else $error("retirement in a group whose clock is off");
 
   a_group_handover :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   retire.valid && retire.next_valid |-> group_req[retire.next[OUT_INDEX_W-1-:3]])
+                   retire.valid && retire.next_valid |-> group_req[group_of(
+      retire.next
+  )])
   else $error("hand-over into a group whose clock is off");
+
+  // Every change of an entry must find its group's clock running.
+  always_comb begin
+    changes_ok = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if ((info_write[e] || ctrl_next[e] != ctrl_q[e]) && !group_req[group_of(
+              OUT_INDEX_W'(e)
+          )]) begin
+        changes_ok = 1'b0;
+      end
+    end
+  end
+
+  a_group_change :
+  assert property (@(posedge clk) disable iff (!rst_n) changes_ok)
+  else $error("entry changes in a group whose clock is off");
 
   a_group_reset :
   assert property (@(posedge clk) !rst_n |-> &group_req)

@@ -1,9 +1,13 @@
 // Binds the fabric port and outbound tracker checkers.
-bind sfx_out_tracker sfx_out_tracker_chk u_out_tracker_chk (
+bind sfx_out_tracker sfx_out_tracker_chk #(
+    .ENTRIES(ENTRIES)
+) u_out_tracker_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .info_q           (info_q),
     .ctrl_q           (ctrl_q),
+    .ctrl_next        (ctrl_next),
+    .info_write       (info_write),
     .alloc            (alloc),
     .retire           (retire),
     .group_req        (group_req),
