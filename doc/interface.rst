@@ -611,10 +611,28 @@ On LCTL_REPLAY_REQ(n) the transmitter resends every unacknowledged flit from
 fields, except a fresh ``ack`` and a recomputed CRC. A request for the next
 number to be sent, or for a number outside the unacknowledged window, needs no
 resend and is ignored. A new request during a replay restarts the replay from
-its own number. Each buffer slot counts how often its flit was resent, and the
-count starts at zero when the slot is written. When a resend would make a
-flit's count exceed ``REPLAY_LIMIT`` (default 8), the transmitter raises a fatal
-link error instead.
+its own number.
+
+A flit that is lost whole, with no sequenced flit behind it, leaves the receiver
+nothing to detect. The transmitter therefore keeps an ack time-out of 112 cycles
+(``ACK_TIMEOUT``, twice the round trip of 2 x ``PHY_LATENCY_MAX`` + 8 cycles).
+It counts the cycles in which the link is enabled, no replay is being sent and
+the oldest unacknowledged flit keeps its number, and it starts again from zero
+when the replay buffer is empty, when an ack frees the oldest flit and when a
+replay starts. When the count reaches 112, the transmitter resends from the
+oldest unacknowledged flit exactly as if it had received a replay request for
+it. The receiver drops the copies that it has already accepted, as it drops any
+sequenced flit with an unexpected number, and does not request a replay for
+them.
+
+A replay request names the number one above the ack that the same flit
+carries, so every replay, requested or timed out, starts at the oldest
+unacknowledged flit. The
+transmitter counts the replays that start at that flit, and the count returns
+to zero when an ack frees it. Flits that are resent only because an older flit
+was lost are not counted. When a replay would make the count exceed
+``REPLAY_LIMIT`` (default 8), the transmitter raises a fatal link error instead
+of sending it.
 
 Credit returns in a replayed flit are the original ones. The receiver counts a
 credit only when it accepts the flit in order, so no credit is lost or counted
@@ -1151,6 +1169,10 @@ A few rules settle races in the handshake:
 * A request is declined only by an LCTL_PM_NAK that carries its own target.
 * A committed responder backs out when it receives a request or an
   acknowledgement for another state.
+* A committed initiator that receives LCTL_PM_REQ backs out and answers
+  LCTL_PM_NAK, because the peer has left its committed state (on a late
+  LCTL_PM_NAK that confirmed an earlier withdrawal, for example) and the PHY
+  cannot enter.
 * Only local work restarts the idle count. A wake from the peer does not, so a
   link in standby can still reach ``SLEEP_IDLE`` and move on to sleep.
 * The link ignores ``phy_pm_ack`` in the cycle after it changes ``phy_pm_req``.
@@ -1222,7 +1244,7 @@ port                      while ``rst_n`` is low  first cycle after reset
 ``fab_*_out_credit``      ignored                 counted, the fabric pulses its initial credits from this cycle on
 ``phy_tx_valid``          0                       0 until ``phy_link_up`` is seen high, then a flit in every slot (never when isolated)
 ``phy_pm_req``            PM_ACTIVE               PM_ACTIVE
-``apb_pready``            0                       1, an access in this cycle completes normally
+``apb_pready``            0                       0, an access phase in this cycle completes in the next, after its wait state
 ``apb_pslverr``           0                       as decoded
 ``irq``                   0                       0, an isolated bridge logs ERR_ISOLATED in this cycle and raises ``irq`` in the next
 ``filter_way_retain``     0                       0 until the reset sweep ends
@@ -1422,17 +1444,25 @@ Notes on the fields:
 
 * ``STATUS.isolated`` reads 1 after a bridge-only reset and 0 after a platform
   reset.
-* LINK_DATA_FIRST, LINK_SLOTS and LINK_REPLAYED are not built yet and answer
-  with ``apb_pslverr``. The other counters count from reset and wrap at 2^32.
+* The counters count from reset and wrap at 2^32. LINK_DATA_FIRST counts
+  sequenced data flits that carry the next unused sequence number, and
+  LINK_REPLAYED counts sequenced flits of any kind sent again. A slot counts in
+  LINK_SLOTS while the link is up, not fatal, not isolated and in PM_ACTIVE.
   The duo build has only link 0, so its link 1 and link 2 blocks (0x220 to
   0x250) are unmapped.
 * ERR_CRC sets its sticky bit and counts in ``CRC_COUNT`` only. It is neither
   captured as the first error nor counted in ``ERR_COUNT``.
 * When a write to ``ERR_STATUS`` leaves it all zero, ``ERR_FIRST.valid`` clears
-  and the next error is captured. Errors in one cycle from several sources all
-  set their sticky bits and all count, and the lowest source number is
-  captured. Errors without a line address capture an address of zero.
+  and the next error is captured. Errors in one cycle all set their sticky bits
+  and all count, whether they come from several sources or from one. The
+  lowest source number is captured, and between two errors of one source in
+  one cycle the choice is free. Errors without a line address capture an
+  address of zero.
 * ``irq`` follows ``IRQ_STATUS`` one cycle later.
+* A bridge-only reset logs ERR_ISOLATED while ``rst_n`` is low, so in the first
+  cycle after it ``ERR_STATUS`` holds bit 7, ``ERR_FIRST`` holds ERR_ISOLATED
+  with source 8 and ``ERR_COUNT`` is 1. The reset values of the table are
+  those after a platform reset.
 * The address map compares PA[47:20] of a request. The lowest valid range with
   BASE <= PA[47:20] <= LIMIT gives the home socket. A request that matches no
   valid range, or whose home is the bridge's own socket, is an ERR_UNMAPPED

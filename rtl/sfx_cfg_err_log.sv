@@ -2,14 +2,15 @@
 module sfx_cfg_err_log
   import sfx_pkg::*;
 #(
-    parameter  int SOURCES  = 7,
+    parameter int SOURCES = 8,  // event ports
     localparam int ERR_BITS = 2 ** $bits(err_code_e),
-    localparam int COUNT_W  = 32
+    localparam int COUNT_W = 32
 ) (
     input logic clk,
     input logic rst_n,
 
-    input err_event_t events[SOURCES],  // a lower index wins within one cycle
+    input err_event_t events[SOURCES],  // a lower index wins the first-error capture
+    input err_event_t reset_event,  // logged by the reset itself, sampled while rst_n is low
     input logic [ERR_BITS-1:0] clear,  // ones written to ERR_STATUS
 
     output logic       [ERR_BITS-1:0] status,
@@ -31,6 +32,8 @@ module sfx_cfg_err_log
   logic       [SOURCE_W-1:0] crc_events;
   logic       [   COUNT_W:0] total_sum;
   logic       [   COUNT_W:0] crc_sum;
+  logic                      reset_logged;
+  logic       [ERR_BITS-1:0] reset_bits;
 
   function automatic logic defined_code(err_code_e code);
     return code >= ERR_UNMAPPED && code <= ERR_REMOTE_ERROR;
@@ -65,6 +68,20 @@ module sfx_cfg_err_log
   // CRC errors only set their sticky bit and count in CRC_COUNT
   assign any_event = |(counted & ~crc_event);
 
+  // EVENT OF THE RESET
+  // A bridge-only reset is logged while rst_n is low, so the log already
+  // holds it in the first cycle after reset and irq can follow one cycle later.
+  assign reset_logged = reset_event.valid && defined_code(
+      reset_event.code
+  ) && reset_event.code != ERR_CRC;
+
+  always_comb begin
+    reset_bits = '0;
+    if (reset_logged) begin
+      reset_bits[reset_event.code] = 1'b1;
+    end
+  end
+
   // STICKY BITS
   assign status_kept = status & ~clear;
 
@@ -73,7 +90,7 @@ module sfx_cfg_err_log
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status <= '0;
+      status <= reset_bits;
     end else begin
       status <= status_kept | event_bits;
     end
@@ -82,7 +99,7 @@ module sfx_cfg_err_log
   // FIRST ERROR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      first <= '0;
+      first <= reset_logged ? reset_event : '0;
     end else if ((!first.valid || rearm) && any_event) begin
       first <= winner;
     end else if (rearm) begin
@@ -106,7 +123,7 @@ module sfx_cfg_err_log
   // Both counters saturate instead of wrapping.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      total_count <= '0;
+      total_count <= COUNT_W'(reset_logged);
       crc_count   <= '0;
     end else begin
       total_count <= total_sum[COUNT_W] ? '1 : total_sum[COUNT_W-1:0];

@@ -17,8 +17,9 @@ module sfx_fabric_req_queues
     output fab_rsp_t err_comp,
     input  logic     err_comp_ready,
 
-    output logic       unmapped_valid,
-    output line_addr_t unmapped_addr
+    output logic       unmapped_valid,  // request to an unmapped or local address
+    output logic       stray_valid,     // request from a node that is no requester
+    output line_addr_t request_addr
 );
 
   localparam int SLOT_W = $clog2(REQ_QUEUE_DEPTH);
@@ -48,20 +49,12 @@ module sfx_fabric_req_queues
   /* verilator lint_on UNUSEDSIGNAL */
   logic error_found;
 
-  // INPUT REGISTER
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid <= 1'b0;
-    end else begin
-      in_valid <= fab_req_in_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fab_req_in_valid) in_req <= fab_req_in;
-  end
-
   // ADDRESS DECODE
+  // The request is decoded straight from the port and written to its queue
+  // at the end of its arrival cycle, so the arbiter sees it one cycle later.
+  assign in_valid = fab_req_in_valid;
+  assign in_req   = fab_req_in;
+
   sfx_addr_decode u_decode (
       .map (cfg.addr_map),
       .addr(in_req.addr),
@@ -73,8 +66,10 @@ module sfx_fabric_req_queues
   assign in_entry.home  = decode_home;
   assign in_entry.error = !decode_hit || decode_home == cfg.socket_id;
 
-  assign unmapped_valid = in_valid && in_entry.error;
-  assign unmapped_addr  = in_req.addr;
+  // A request from a node above the requesters has no queue and is dropped.
+  assign stray_valid    = in_valid && int'(in_req.src) >= REQUESTERS;
+  assign unmapped_valid = in_valid && in_entry.error && !stray_valid;
+  assign request_addr   = in_req.addr;
 
   // QUEUES
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
