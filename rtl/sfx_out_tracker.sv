@@ -34,6 +34,10 @@ module sfx_out_tracker
   localparam int GROUP_ENTRIES = (ENTRIES >= GROUPS) ? ENTRIES / GROUPS : 1;
   localparam int USED_GROUPS = ENTRIES / GROUP_ENTRIES;
 
+  if (ENTRIES > OUT_ENTRIES || (ENTRIES > GROUPS && ENTRIES % GROUPS != 0)) begin : g_bad_size
+    $error("sfx_out_tracker: ENTRIES must be at most GROUPS or a multiple of GROUPS up to 64");
+  end
+
   // ENTRY STATE
   out_info_t info_q[ENTRIES];
   out_ctrl_t ctrl_q[ENTRIES];
