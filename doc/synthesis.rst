@@ -321,8 +321,9 @@ netlist.
 
 The outbound tracker before its changes and the sharer filter were run on
 the RTL of commit 2bab3f4 (the filter's files are the same on the merged
-branch). The outbound tracker with its changes and both link units were run
-after the merge of main, which brought the split link transmitter.
+branch). The outbound tracker with its changes, both link units and the
+inbound tracker were run after the merge of main, which brought the split
+link transmitter.
 
 .. list-table::
    :header-rows: 1
@@ -377,8 +378,9 @@ after the merge of main, which brought the split link transmitter.
      - +5.1
      - 5,491
 
-In the outbound tracker, the sharer filter and the link units every failing
-endpoint starts at a port. The inbound tracker also fails from flop to flop:
+In the outbound tracker and the sharer filter every failing endpoint starts
+at a port, and the link units have none. The inbound tracker also fails from
+flop to flop:
 1,144 of its failing endpoints start at the state of its request entries
 (worst -319 ps into the CompAck table, -315 ps into other entry groups and
 -819 ps to ``group_req``), and others start at the CompAck table's pointers
