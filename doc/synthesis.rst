@@ -511,12 +511,13 @@ changes made for them, are these:
        allocation per cycle is kept.
    * - ``cfg.socket_id`` and ``link_usable``, dead entries, link data engine
        pick and header (-353 ps), link request and response queues (-47 ps)
-     - Not changed. These start at configuration and link status flops in the
-       bridge, and the unit budget of 500 ps does not apply there. The
-       full-size duo run times them.
+     - Not changed. In the bridge these start at configuration and link
+       status registers, where the 500 ps port budget does not apply. Only
+       a full-size duo timing run can confirm that, and none has finished.
    * - ``arb.valid`` to ``arb.pop`` (16 endpoints)
      - Not changed. This is the port-to-port path of the allocation arbiter,
-       between the request queue flops of the fabric port.
+       which in the bridge runs from the fabric port's request queues back
+       to their pop inputs.
 
 With the committed changes every failing setup endpoint starts at a port
 of the unit (the search request, ``cfg``, ``link_rsp_in`` or ``arb.valid``),
