@@ -391,7 +391,7 @@ Units not run:
 
 - ``sfx_export_snoop``: not started. Its flattened netlist is larger than the
   inbound tracker's, and in the full-size duo run of the same flow the ABC
-  mapping of its module alone had run for more than 100 minutes, far beyond
+  mapping of its module alone had run for more than 2 hours, far beyond
   the 40 minutes allowed for one unit here.
 
 Ten worst setup endpoints
@@ -615,12 +615,12 @@ instances, so this run cannot tell which unit holds the gates.
 A second full-size run, ``make synth`` on commit 2bab3f4 with
 ``SYNTH_HIERARCHICAL=1`` (``SYNTH_MINIMUM_KEEP_SIZE=1000``) and
 ``NUM_CORES=2``, keeps the modules and maps each one with ABC on its own.
-After 2 hours 8 minutes it was still in ABC mapping, with no netlist, so it
-gives no cell count, area, macro list or timing yet. ABC had mapped the first
+After 2 hours 33 minutes it was still in ABC mapping, with no netlist, so it
+gives no cell count, area, macro list or timing. ABC had mapped the first
 eight modules in name order (the address decoders, ``sfx_cfg``,
 ``sfx_cfg_err_log``, the ``sfx_duo`` top level, ``sfx_export_evict`` and
-``sfx_export_search``) and had been mapping ``sfx_export_snoop`` for 1 hour 46
-minutes (1 hour 6 minutes of CPU time). The flow's log prints no gate counts
+``sfx_export_search``) and had been mapping ``sfx_export_snoop`` for 2 hours
+11 minutes (1 hour 30 minutes of CPU time). The flow's log prints no gate counts
 in this mode. The ABC input file of ``sfx_export_snoop`` holds 204,685 gates.
 
 That run uses the timing script from before the fix, so its timing step will
