@@ -58,8 +58,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - The replay buffer drains before entry. Handshake flits are unsequenced,
        resent until answered and never replayed, abort is allowed only before
        a side commits, and the PHY's two-sided entry is the commit point.
-     - ``sys/pm_handshake_crc`` (power states, built later)
-     - pass on the link pair: ``link/pm_handshake_crc``, ``link/replay_sleep_entry``; system test not written
+     - ``sys/pm_handshake_crc``, ``sys/replay_sleep_entry``
+     - pass: ``link/pm_handshake_crc``, ``link/replay_sleep_entry``, ``sys/pm_handshake_crc``, ``sys/replay_sleep_entry``
    * - DR-5
      - After a reset of the home bridge alone, a local RdOwn was granted from
        memory while a remote socket held the line in M, and proxy reads left
@@ -68,8 +68,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - A reset qualifier tells a platform reset from a bridge-only reset. After
        a bridge-only reset the bridge is isolated until a platform reset, and a
        peer that loses its link drains its entries with errors.
-     - ``sys/reset_bridge_alone`` (built later)
-     - isolation passes in ``cfg/isolation`` and the unit testbenches; system test not written
+     - ``sys/reset_bridge_alone``, ``sys/link_down_drain``
+     - pass: ``cfg/isolation``, ``sys/reset_bridge_alone``; fails: ``sys/link_down_drain`` (listed)
    * - DR-6
      - One cache's writeback cleared the presence of its whole socket while
        another cache there still shared the line, so a later local write was
@@ -140,7 +140,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        and eviction buffers map to register-file macros, and the estimate is
        about 150,000 cells.
      - ``make synth`` (macro list and cell count)
-     - ``make synth`` did not complete
+     - ``make size`` gives 655,270 generic cells with 73,846 flop-array
+       bits, 4.4 times the estimate; ``make synth`` did not complete
    * - SR-1
      - An evicted line's tag stays in its way's RAM until the new line's
        filter write, so a new read of the evicted line could hit the old tag,
@@ -180,8 +181,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - On a bridge-only reset the socket's agents end every open transaction
        with the bridge, release the locked lines and reset their credit
        counts, and the bridge comes up isolated.
-     - ``sys/reset_bridge_alone`` (built later)
-     - not built: ``sys/reset_bridge_alone`` not written
+     - ``sys/reset_bridge_alone``
+     - pass
    * - SR-5
      - One credit return per flit cannot return the three credits that each
        evicting read costs in the data direction, so efficiency would settle

@@ -64,6 +64,14 @@ each, followed by a drain that checks every message arrived).
        order, the replay limit is hit, and data is delivered after the channel
        has gone quiet.
      - ``c_recovered``, ``c_limit_hit``, ``c_quiet_delivery``
+   * - ``out_cam``
+     - The outbound tracker at 4 entries (``ENTRIES``): no two active entries
+       hold one line, every parked entry has exactly one active predecessor on
+       its line, a retirement hands over only to a parked entry, a parked entry
+       wakes only by a hand-over, and two waiters wake in arrival order.
+     - ``a_one_owner``, ``a_owner_active``, ``a_one_predecessor``,
+       ``a_predecessor_line``, ``a_handover_parked``, ``a_woken_by_handover``,
+       ``a_arrival_order``
 
 Results
 -------
@@ -109,6 +117,13 @@ undecided fails the target.
      - 46 s
      - ``c_limit_hit`` at step 11, ``c_recovered`` at step 16 and
        ``c_quiet_delivery`` at step 21.
+   * - ``out_cam``
+     - pass
+     - 12
+     - 70 s
+     - Twelve cycles from reset at four entries. What the depth reaches has
+       not been traced with covers. Depth 13 also passed in a longer run
+       outside ``make formal``.
 
 Deeper runs were tried. With ``yices`` the order proof spent more than two
 minutes on step 17 and the credit proof more than three minutes on step 18.
@@ -164,16 +179,10 @@ Not proven
   specification, section Sequence numbers, acknowledgements and replay). It is
   not proven, for the same reason as progress. The link testbench runs it
   (``link/drop_last``, ``link/drop_last_l24``, ``link/drop_last_pm``).
-* The outbound tracker (CAM uniqueness, wake-list integrity, arrival order) is
-  not proven. Its entry count is the package constant ``OUT_ENTRIES`` = 64,
-  and at that size the solver reaches step 7 of a bounded run in five minutes.
-  With the link's settings (``yices``) it reached step 4 in 106 s. The harness
-  ``dv/formal/sfx_out_track_fv.sv`` and ``sfx_out_track.sby`` are kept for the
-  day the count becomes a parameter, and ``make formal`` lists the proof as a
-  known issue (``out_cam``) without running it. The outbound tracker's own
-  bound checker holds concurrent forms of CAM uniqueness, the wake lists and
-  the hand-over to a parked entry. The arrival-order and wake-by-hand-over
-  properties of the harness have no concurrent form yet.
+* The outbound tracker is proven at 4 entries only. At the shipped 64 entries
+  the solver reached step 7 of a bounded run in five minutes. The tracker's
+  own bound checker holds concurrent forms of CAM uniqueness, the wake lists
+  and the hand-over to a parked entry, and runs at 64 entries in every test.
 * The inbound tracker's allocation and the filter's pinned-victim rule have
   no proofs yet.
 * Reduced sizes are not used, because ``REPLAY_DEPTH``, ``SEQ_W``, the flit

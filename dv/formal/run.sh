@@ -18,6 +18,7 @@ proofs=(
     "link_credit sfx_link.sby credit bmc 18"
     "link_replay_limit sfx_link.sby limit bmc 21"
     "link_cover sfx_link.sby cover cover 30"
+    "out_cam sfx_out_track.sby cam4 bmc 12"
 )
 
 # PLANTED FAULTS
@@ -62,8 +63,6 @@ done
 # Listed on every run and not counted as failures.
 printf '%-28s %-6s %s\n' "link_progress" "KNOWN" \
     "not run: bound above the 128-cycle replay time-out, depth about 20 reachable"
-printf '%-28s %-6s %s\n' "out_cam" "KNOWN" \
-    "not run: 64 outbound entries, bounded run reaches step 7 in 300 s"
 
 for entry in "${mutants[@]}"; do
     IFS='|' read -r name task file text replacement <<<"$entry"

@@ -15,7 +15,7 @@ The RTL is SystemVerilog for one 600 MHz clock on ASAP7. The specification is `d
      +-----------------+     +-----------------+    +-----------------+
      |    outbound     |     |     inbound     |<-->|  export snoop   |
      |    tracker      |     |     tracker     |    |     engine      |
-     |   64 entries    |     | 64 + 32 CompAck |    |   16 snoops     |
+     |   64 entries    |     | 64 + 40 CompAck |    |   16 snoops     |
      | CAM, wake lists |     | 32 remote snoops|    |  32 evictions   |
      +-----------------+     +-----------------+    +-----------------+
               |                       |      \               |
@@ -58,66 +58,67 @@ make lint elab test mutants
 | `elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `test` | builds every testbench under `dv/` with Verilator (assertions on, random initial state) and runs its `tests.txt` on fixed seeds |
 | `mutants` | applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs the test that must catch it |
-| `formal` | SymbiYosys proofs of the link (outside CI) |
+| `formal` | SymbiYosys proofs of the link and the outbound tracker's CAM at four entries (outside CI) |
 | `model` | the rumur protocol and pipeline models (outside CI) |
+| `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
 ## Features
 
-Built and exercised by the unit testbenches:
+Built, wired into the duo top level and exercised at the top level:
 
-- fabric port with per-requester request queues, per-class credits both ways, address decode through the eight-range map and error completion of unmapped or local requests;
-- outbound tracker with 64 entries, line CAM, wake lists in arrival order with the allocation bypass for same-cycle retirement and hand-over, rotating-priority arbiter with compensation, two-phase writebacks and the crossing-snoop search, 8 clock-gated groups;
-- inbound tracker with 64 request entries, the 32-entry CompAck table, 32 remote snoop entries, parking behind export snoops and evictions, owner-checked two-phase link writebacks;
+- fabric port with per-requester request queues, per-class credits both ways, address decode through the eight-range map in the arrival cycle, and error completion of unmapped or local requests;
+- outbound tracker with 64 entries (an `ENTRIES` parameter), line CAM, wake lists in arrival order with the allocation bypass for same-cycle retirement and hand-over, rotating-priority arbiter with compensation, two-phase writebacks and the crossing-snoop search, 8 clock-gated groups;
+- inbound tracker with 64 request entries, the 40-entry CompAck table, 32 remote snoop entries, parking behind export snoops and evictions, owner-checked two-phase link writebacks;
 - export snoop engine with 16 foreign snoop entries, self-snoops in the inbound entry's context, 32 eviction entries for back-invalidation;
-- sharer filter of 2048 sets by 16 ways in 16 one-port macros, pin table with way reservations, not-recently-used replacement with aging, occupancy counters, retention flags and the reset sweep;
-- link layer with three headers per control flit, back-invalidation packing, self-describing data flits, CRC-16, cumulative acknowledgements, credit returns of up to seven credits of one class per sequenced flit, the 64-flit replay buffer with go-back-N and the replay limit, and the active, standby and sleep states with their handshake;
-- configuration block with the APB register map, first-error log and interrupt, and the power manager with tracker group clock gates and wake on the fabric port's decode.
+- sharer filter of 2048 sets by 16 ways in 16 one-port macros, pin table with way reservations and a pin move channel beside each client's request channel, not-recently-used replacement with aging, occupancy counters, retention flags and the reset sweep;
+- link layer with three headers per control flit, back-invalidation packing, self-describing data flits, CRC-16, cumulative acknowledgements, credit returns of up to seven credits of one class per sequenced flit, the 64-flit replay buffer with go-back-N, the acknowledgement time-out and the replay limit, and the active, standby and sleep states with their handshake;
+- configuration block with the full register map, an error slot per source with first-error log, sticky bits, counts and interrupt, the link counters, and the power manager with tracker group clock gates, residency counters and wake on the fabric port's decode;
+- isolation after a bridge-only reset, and the drain of a lost link with error completions.
 
-The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. On the RTL it passes the remote read, RdOwn, Upgrade and writeback flows, a snoop of a remote owner, error completion of unmapped requests, a 16-requester burst on one line, the DR-1 and DR-6 cases, the stale filter tag case, the two-phase link writeback, a snoop crossing an upgrade, an eviction racing a new read, and the execution skew measurement. The random, bit-error, reset and efficiency tests and the remaining design-review cases still fail and are listed below.
+The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples, random traffic on seven seeds with backpressure, bit errors and dirty writebacks, a platform reset and a bridge-only reset in mid-traffic with an access in the first cycle after each, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency and wake measurements.
 
 ## Measured results
 
 | figure | requirement | result | measured by |
 |---|---|---|---|
-| link slot efficiency, saturating 64-byte reads, duo, before the filter fills | at least 85 % | 66.7 % (missed) | `make test`, `sys/eff_fresh` |
-| link slot efficiency, evicting steady state | at least 85 % | 66.7 % (missed) | `make test`, `sys/eff_evicting` |
-| link slot efficiency, 24-cycle PHY | at least 85 % | 66.7 % (missed) | `make test`, `sys/eff_max_latency` |
+| link slot efficiency, saturating 64-byte reads, duo, before the filter fills | at least 85 % | 100.00 % | `make test`, `sys/eff_fresh` |
+| link slot efficiency, evicting steady state | at least 85 % | 85.72 % | `make test`, `sys/eff_evicting` |
+| link slot efficiency, 24-cycle PHY | at least 85 % | 95.02 % | `make test`, `sys/eff_max_latency` |
 | link pair alone, data with one back-invalidation per line | | 85.7 % | `make test`, `link/eff_bi`, `link/eff_bi_l24` |
-| link pair alone, saturated data | | 100 % of 20,000 slots | `make test`, `link/saturation` |
-| execution skew, 16 requesters, 100 reads each | at most 0.02 | 0.0091 | `make test`, `sys/skew_16` |
-| execution skew, outbound tracker alone | at most 0.02 | 0.0070 | `make test`, `out_tracker/skew_16` |
-| sleep residency at 10 % bursty load | at least 50 % | 76.3 % on the link pair alone; not measured on the system | `make test`, `link/pm_residency_bursty` |
-| tracker clock enables at that load | at most 15 % | not measured | |
-| wake overhead beyond the PHY exit time | at most 8 cycles | 5 cycles on the link pair with the power manager's decode | `make test`, `link/pm_wake_fabric` |
-| protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses | no violation or deadlock | pass in 7.8 s, 2.6 s, 2.6 s and 171 s | `make model` |
+| execution skew, 16 requesters, 100 reads each | at most 0.02 | 0.0090 | `make test`, `sys/skew_16` |
+| execution skew, outbound tracker alone | at most 0.02 | 0.0080 | `make test`, `out_tracker/skew_16` |
+| sleep residency at 10 % bursty load | at least 50 % | 75.28 % | `make test`, `sys/pm_residency` |
+| tracker clock enables at that load | at most 15 % | 1.60 % (larger bridge) | `make test`, `sys/pm_residency` |
+| wake overhead beyond the PHY exit time | at most 8 cycles | 6 cycles, standby and sleep, both sockets | `make test`, `sys/pm_wake` |
+| unloaded cross-socket read, 12-cycle PHY, 40-cycle home agent | about 96 cycles (plan) | 133 cycles, filter hit and allocation | `make test`, `sys/lat_read` |
+| protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, eviction meeting a snoop, DR-7 | no violation or deadlock | pass in 8.9 s, 10.9 s, 4.0 s, 168.7 s, 56.3 s and 60.8 s | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass in 0.2 s and 0.1 s | `make model` |
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs at depth 16, 18 and 21 pass | `make formal` |
+| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 12 passes | `make formal` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
+| duo size, Yosys generic cells | about 150,000 cells (plan) | 655,270 cells, 84,977 flops, 73,846 flop-array bits | `make size` |
+| unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +68.5 ps, link receiver +479.7 ps, outbound tracker -555.2 ps, sharer filter -304.5 ps, inbound tracker -875.0 ps | `make synth` with the unit configs |
 | full duo synthesis | cell count and timing | not completed | `make synth` |
-| deliberate test bugs (30 drawn) | every one caught, at most two waived | 26 caught, 1 waived, 3 survive | `make mutants` |
+| deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught, 1 waived, 1 survives | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
 ## Known issues
 
-- Link slot efficiency on the system is 66.7 %, below the 85 % target. In the data direction every line is followed by a credit flit. The link transmitter sends a credit flit only when no data is ready, so the data supply (the inbound tracker's path from the home agent to the link) is the suspect; it is not yet traced. The link pair alone reaches 85.7 % with back-invalidations.
-- System tests failing on the RTL (listed as known in `dv/sys/tests.txt`): `dr2_pin_inflight`, `dr7_evict_stress` and `evict_vs_wb` stop on the export snoop checker `a_fab_req_hold` (a stalled fabric request changes); `class_out_of_credit`, `random_bit_errors`, `platform_reset_traffic`, `random_mix_101` and `random_mix_202` stop on the inbound tracker checker `a_link_rsp_hold`; `dr8_wb_cross_snoop` and `random_mix_303` hang after the fabric port drops a WbGo-related data beat for an inbound writeback entry (ERR_NO_ENTRY).
-- Deadlock found by reasoning, not fixed: a self-snoop looks the filter up only when an eviction entry is free, so 32 evictions waiting for WbGo of lines held by proxy reads can block each other.
-- Race found by a directed test, not fixed: the pin release of a stale writeback writes back the filter entry it read and can undo a concurrent foreign snoop's write (`inbound/wb_stale_release_race`, known).
-- A rotate quantum of 64 gives a skew of 0.06 to 0.08 (`out_tracker/skew_16_quantum_64`, known). The register default is 1.
-- Sleep residency, tracker clock enables and wake overhead are not yet measured at system level (`sys/pm_residency`, `sys/pm_wake`, `sys/replay_sleep_entry` and `sys/pm_handshake_crc` are not written).
-- A reset of one bridge alone: the bridge comes up isolated, but the fabric side of that reset is not modelled and `sys/reset_bridge_alone` is not written.
+- The unloaded cross-socket read takes 133 cycles (`sys/lat_read`) against the plan's 86-cycle budget and the 96 cycles the trackers are sized on. One cycle was taken out of the fabric port, and the rest of the path is not yet traced or shortened.
+- `make synth` has not completed for the full duo build: a run with the hierarchy kept was still in ABC mapping of the export snoop engine after more than two and a half hours. The generic size is 655,270 cells, 4.4 times the plan's estimate, with the export snoop engine (228,616) and the inbound tracker (180,188) the largest. Mapping does not shrink it.
+- Paths that miss 600 MHz before placement, by unit run (ten worst endpoints in `doc/synthesis.rst`): the outbound tracker at -555.2 ps (every failing path starts at a port), the sharer filter at -304.5 ps (client pinned-way check into the grant and the macro address) and the inbound tracker at -875.0 ps (group clock requests, filter and search request ports, entry pick into the CompAck table). The export snoop engine has not been timed. The proposed fixes are in `doc/synthesis.rst`.
+- `sys/link_down_drain` (known): after a link falls, the home grants E while the lost peer still holds S from a grant that the drain ended without a filter write. The specification does not yet say what may be expected of lines shared with a lost socket.
+- `sys/model_move_bypass` (known) needs three requesting sockets at one inbound tracker and waits for the quad build.
+- `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
+- Error events: the configuration block takes every error port of every unit in the same cycle, but a unit that can raise two conditions on one port in one cycle still loses the second. Giving each condition its own port is not done.
+- Isolation: unmatched home-agent data that arrives while the 4-deep sink queue of the inbound tracker is full is dropped without a CompAck, and TAG_EVICT data while isolated is dropped without one as well (found by reading the RTL, no test).
+- The link exports per-cycle counter events that the link testbench checks, but the registers count events that the power manager decodes from the transmitted flits, so the same events are formed twice.
 - The quad build (`sfx_quad`) is not built. The link switch loses a response or data message when two links deliver to one unit in the same cycle.
-- `make synth` does not finish: the full duo gives about 591,000 generic gates before mapping, four times the estimate, and no duo timing exists. The sharer filter alone shows -170 ps before placement on two unbuffered high-fanout nets.
-- Formal proofs are bounded, progress of the link is not proven, and the CAM uniqueness proof of the outbound tracker does not run at 64 entries (the tracker needs an entry-count parameter).
-- The quad two-address protocol model leaves out remote writebacks and silent evictions, and no model configuration reaches the DR-7 case or a foreign snoop meeting an eviction. The counterexample tests `sys/model_*` named in `doc/protocol_models.rst` are not written.
-- The link has no acknowledgement time-out, so a whole dropped last flit with nothing sequenced behind it is not resent (found by reasoning). At 3.3 % bit errors per flit the replay limit was hit after a wake in 3 of about 40 seeds (`pm_random`); the tests stay at 2 %.
+- Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The quad two-address protocol model leaves out remote writebacks and silent evictions, the DR-7 configuration reaches its case only without RdShared, and an eviction entry that owes a WbCancel after its data was taken is not modelled.
 - The completion bound of the specification (3.5 million cycles in the default configuration) is a bound in name only, so the system testbench also uses a 200,000-cycle hang watchdog of its own.
-- Latencies above budget: the link adds the PHY latency plus 6 cycles (budget 16 in total at a 12-cycle PHY), and the outbound path from the fabric to the link takes 6 cycles (budget 4).
-- LINK_DATA_FIRST, LINK_SLOTS and LINK_REPLAYED are not built and answer with PSLVERR.
-- `sfx_export_snoop.sv` and `sfx_in_tracker.sv` are over 600 lines of logic. Error ports report one event per cycle, so a second event in the same cycle is lost.
-- Mutants m20, m23 (export snoop engine) and m30 (link switch) survive every test tried and need new tests (`dv/mutants/survivors.tsv`). Mutant m22 is waived with its reason in `dv/mutants/waivers.tsv`.
-- CI takes about 15 minutes for lint, elab and test and about 15 more for the mutants on 8 cores, above the ten-minute aim, mostly for the system testbench's Verilator build.
+- Mutant m31 (fabric port, every request flagged as from a stray node) survives: no test reads the error log after ordinary traffic. Mutant m22 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m15 and m19 left the table because their lines are gone, and m31 and m32 were drawn in their place.
+- CI takes about CI_TIME minutes on 8 cores for lint, elab, test and mutants.
