@@ -102,7 +102,7 @@ The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 655,270 cells, 84,977 flops, 73,846 flop-array bits | `make size` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +68.5 ps, link receiver +479.7 ps, outbound tracker -555.2 ps, sharer filter -304.5 ps, inbound tracker -875.0 ps | `make synth` with the unit configs |
 | full duo synthesis | cell count and timing | not completed | `make synth` |
-| deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught, 1 waived, 1 survives | `make mutants` |
+| deliberate test bugs (30 in the table) | every one caught, at most two waived | 29 caught, 1 waived | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
@@ -120,5 +120,5 @@ The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16
 - The quad build (`sfx_quad`) is not built. The link switch loses a response or data message when two links deliver to one unit in the same cycle.
 - Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The quad two-address protocol model leaves out remote writebacks and silent evictions, the DR-7 configuration reaches its case only without RdShared, and an eviction entry that owes a WbCancel after its data was taken is not modelled.
 - The completion bound of the specification (3.5 million cycles in the default configuration) is a bound in name only, so the system testbench also uses a 200,000-cycle hang watchdog of its own.
-- Mutant m31 (fabric port, every request flagged as from a stray node) survives: no test reads the error log after ordinary traffic. Mutant m22 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m15 and m19 left the table because their lines are gone, and m31 and m32 were drawn in their place.
+- Mutant m22 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m15 and m19 left the mutant table because their lines are gone, and m31 and m32 were drawn in their place. m31 needs the system testbench (`sys/regs`, which reads the error log after ordinary traffic), so it adds a system build to the mutant run.
 - CI takes about CI_TIME minutes on 8 cores for lint, elab, test and mutants.
