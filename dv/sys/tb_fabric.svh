@@ -68,6 +68,7 @@ class tb_fabric;
 
   longint bridge_snoops;
   longint bridge_requests;
+  longint bridge_writebacks;
   longint snoop_txn_deviations;  // bridge snoops with a nonzero req_txn
   int snoops_by_line[line_addr_t];  // bridge snoops
   longint messages_in;
@@ -313,6 +314,7 @@ class tb_fabric;
     tb_trace(req.addr, $sformatf("bridge %0d requests %s txn %h", socket, req.op.name(), req.txn));
     if (req.src != NODE_BRIDGE) tb_error($sformatf("socket %0d: bridge request with src %0d", socket, req.src));
     if (req.op == FREQ_WB) begin
+      bridge_writebacks++;
       use_egress(CLASS_WB, "WbReq");
       if (req.self_snoop) tb_error($sformatf("socket %0d: bridge WbReq with self_snoop", socket));
     end else begin

@@ -234,6 +234,48 @@ task automatic test_pm_residency();
   if (worst > 15.0) tb_error($sformatf("pm_residency: tracker clock enables %0.2f %% are above the 15 %% target", worst));
 endtask
 
+// RANDOM TRAFFIC ACROSS SLEEP
+// Bursts of random traffic from both sockets to lines of both homes, each
+// followed by an idle gap that lasts until the PHY reports sleep and then a
+// random further stretch. Small caches make most misses evict, so
+// writebacks cross the link in both directions.
+localparam int PmRandomBursts = 14;
+localparam int PmRandomEntries = 10;
+
+task automatic test_pm_random(input int cycles);
+  line_addr_t pool[$];
+  longint entries[SOCKETS];
+  longint writebacks[SOCKETS];
+  if (tb_phy_cfg::error_ppm < 2000 || fabric[0].stall_pm == 0)
+    tb_error("pm_random: run it with +error_ppm=2000 or more and with +backpressure");
+  mix_pool(pool, 24);
+  for (int s = 0; s < SOCKETS; s++) begin
+    writebacks[s] = fabric[s].bridge_writebacks;
+    entries[s] = u_power_mon.bridge_sleep_entries[s];  // the link may sleep during bring-up
+    for (int a = 0; a < REQUESTERS; a++) agent(s, a).capacity = 2;
+  end
+
+  for (int burst = 0; burst < PmRandomBursts; burst++) begin
+    random_phase(pool, pool, 300, 400, cycles / PmRandomBursts);
+    wait_power(PM_SLEEP, 40000, $sformatf("pm_random gap %0d", burst));
+    repeat (tb_rng::below(600)) @(posedge clk);
+  end
+
+  // Socket 0 takes the part of R, as in pm_residency.
+  for (int s = 0; s < SOCKETS; s++) entries[s] = u_power_mon.bridge_sleep_entries[s] - entries[s];
+  $display("pm_random: %0d sleep entries, %0d reads checked", entries[0], ref_model.reads_checked);
+  $display("pm_random: %0d sleep entries at socket 1; bridge writebacks %0d to home 0, %0d to home 1; %0d replay requests",
+           entries[1], fabric[0].bridge_writebacks - writebacks[0], fabric[1].bridge_writebacks - writebacks[1],
+           replay_requests());
+  if (entries[0] < PmRandomEntries)
+    tb_error($sformatf("pm_random: %0d sleep entries at socket 0, at least %0d needed", entries[0], PmRandomEntries));
+  for (int s = 0; s < SOCKETS; s++)
+    if (fabric[s].bridge_writebacks == writebacks[s])
+      tb_error($sformatf("pm_random: no writeback crossed the link to home %0d", s));
+  if (replay_requests() == 0) tb_error("pm_random: no bit error caused a replay");
+  check_no_fatal("pm_random");
+endtask
+
 // CRC ERRORS DURING SLEEP ENTRY
 // One variant per round, each armed when a socket sends LCTL_PM_REQ for sleep:
 //  0  the next idle flit of the other socket is corrupted

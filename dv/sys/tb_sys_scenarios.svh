@@ -601,6 +601,7 @@ end
 `SYS_TEST("random_writeback", test_random_writeback(test_cycles))
 `SYS_TEST("pm_wake", test_pm_wake())
 `SYS_TEST("pm_residency", test_pm_residency())
+`SYS_TEST("pm_random", test_pm_random(test_cycles))
 `SYS_TEST("replay_sleep_entry", test_replay_sleep_entry())
 `SYS_TEST("pm_handshake_crc", test_pm_handshake_crc())
 `SYS_TEST("lost_last_flit", test_lost_last_flit())
