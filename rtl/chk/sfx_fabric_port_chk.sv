@@ -43,11 +43,8 @@ module sfx_fabric_port_chk
     input logic                      it_dat_valid,
     input logic                      it_dat_ready,
     input fab_dat_t                  it_dat_data,
-
-    // Writes of the self-snoop and data FIFOs. They default to idle, so their
-    // reset check holds trivially until the bind connects them.
-    input logic self_push = 1'b0,
-    input logic dat_push = 1'b0
+    input logic                      self_push,  // self-snoop FIFO write
+    input logic                      dat_push    // data FIFO write
 );
 
   // Reset edges seen so far. Checker state starts from its initial value

@@ -75,5 +75,7 @@ bind sfx_fabric_port sfx_fabric_port_chk u_fabric_port_chk (
     .ot_dat_data      (ot_dat.data),
     .it_dat_valid     (it_dat.valid),
     .it_dat_ready     (it_dat.ready),
-    .it_dat_data      (it_dat.data)
+    .it_dat_data      (it_dat.data),
+    .self_push        (snp_in_accept && fab_snp_in.self_snoop),
+    .dat_push         (fab_dat_in_valid && rst_n)
 );
