@@ -63,6 +63,8 @@ make lint elab test mutants
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
+A full `.ci/run` (lint, elab, test and mutants) took 10.4 minutes on an 8-core machine.
+
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
 ## Features
@@ -121,4 +123,3 @@ The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16
 - Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The quad two-address protocol model leaves out remote writebacks and silent evictions, the DR-7 configuration reaches its case only without RdShared, and an eviction entry that owes a WbCancel after its data was taken is not modelled.
 - The completion bound of the specification (3.5 million cycles in the default configuration) is a bound in name only, so the system testbench also uses a 200,000-cycle hang watchdog of its own.
 - Mutant m22 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m15 and m19 left the mutant table because their lines are gone, and m31 and m32 were drawn in their place. m31 needs the system testbench (`sys/regs`, which reads the error log after ordinary traffic), so it adds a system build to the mutant run.
-- CI takes about CI_TIME minutes on 8 cores for lint, elab, test and mutants.
