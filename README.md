@@ -80,7 +80,7 @@ Built, wired into the duo top level and exercised at the top level:
 - configuration block with the full register map, an error slot per source with first-error log, sticky bits, counts and interrupt, the link counters, and the power manager with tracker group clock gates, residency counters and wake on the fabric port's decode;
 - isolation after a bridge-only reset, and the drain of a lost link with error completions.
 
-The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples, random traffic on seven seeds with backpressure, bit errors and dirty writebacks, random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset in mid-traffic with an access in the first cycle after each, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency and wake measurements.
+The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset in mid-traffic with an access in the first cycle after each, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency and wake measurements.
 
 ## Measured results
 
