@@ -305,11 +305,11 @@ module sfx_bridge
 
   // error events, one element per event a unit can report in a cycle
   localparam int FP_ERR_EVENTS = 2;  // request decode, dropped data beat
-  localparam int OT_ERR_EVENTS = 1;
-  localparam int IT_ERR_EVENTS = 1;
-  localparam int XS_ERR_EVENTS = 1;
-  localparam int FILTER_ERR_EVENTS = 1;
-  localparam int LINK_ERR_EVENTS = 1;
+  localparam int OT_ERR_EVENTS = 5;
+  localparam int IT_ERR_EVENTS = 6;
+  localparam int XS_ERR_EVENTS = 5;
+  localparam int FILTER_ERR_EVENTS = 3;
+  localparam int LINK_ERR_EVENTS = 3;
   err_event_t err_fp[FP_ERR_EVENTS];
   err_event_t err_ot[OT_ERR_EVENTS];
   err_event_t err_it[IT_ERR_EVENTS];
@@ -489,7 +489,7 @@ module sfx_bridge
       .link_rsp_in(ls_ot_rsp.dst),
       .link_dat_in(ls_ot_dat.dst),
       .search     (ot_search.responder),
-      .err        (err_ot[0])
+      .err        (err_ot)
   );
 
   // ---------------------------------------------------------------------------
@@ -524,7 +524,7 @@ module sfx_bridge
       .ot_search        (ot_search.requester),
       .self_snoop_done  (xs_it_done.dst),
       .self_snoop_data  (it_xs_data.src),
-      .err              (err_it[0])
+      .err              (err_it)
   );
 
   // ---------------------------------------------------------------------------
@@ -550,7 +550,7 @@ module sfx_bridge
       .search         (xs_search.responder),
       .self_snoop_done(xs_it_done.src),
       .self_snoop_data(it_xs_data.dst),
-      .err            (err_xs[0])
+      .err            (err_xs)
   );
 
   // ---------------------------------------------------------------------------
@@ -565,7 +565,7 @@ module sfx_bridge
       .ready     (filter_ready),
       .way_empty (filter_way_empty),
       .way_retain(filter_way_retain_int),
-      .err       (err_filter[0])
+      .err       (err_filter)
   );
 
   // ---------------------------------------------------------------------------
@@ -620,6 +620,8 @@ module sfx_bridge
   );
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link
+    err_event_t err[LINK_ERR_EVENTS];
+
     sfx_link #(
         .LINK   (l),
         .SOCKETS(SOCKETS)
@@ -668,10 +670,14 @@ module sfx_bridge
         .count_replayed   (lk_count_replayed[l]),
         .fatal            (link_fatal[l]),
         .busy             (lk_busy[l]),
-        .err              (err_link[l*LINK_ERR_EVENTS])
+        .err              (err)
     );
 
     assign pm_tx_trailer[l] = phy_tx_flit[l].trailer;
+
+    for (genvar e = 0; e < LINK_ERR_EVENTS; e++) begin : g_err
+      assign err_link[l*LINK_ERR_EVENTS+e] = err[e];
+    end
   end
 
   assign link_usable = phy_link_up & ~link_fatal & {LINKS{~cfg.isolated}};

@@ -3,8 +3,9 @@ module sfx_export_snoop
   import sfx_pkg::*;
   import sfx_export_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS    = 2,
+    localparam int LINKS      = SOCKETS - 1,
+    localparam int ERR_EVENTS = 5            // one per error condition
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +25,7 @@ module sfx_export_snoop
     sfx_search_if.responder search,
     sfx_stream_if.src self_snoop_done,
     sfx_stream_if.dst self_snoop_data,
-    output err_event_t err
+    output err_event_t err[ERR_EVENTS]
 );
 
   localparam int XSNP_INDEX_W = $clog2(XSNP_ENTRIES);
@@ -665,27 +666,29 @@ module sfx_export_snoop
   // ERRORS
   // ---------------------------------------------------------------------------
   always_comb begin
-    err        = '0;
-    err.source = SRC_EXPORT;
-    if (link_rsp_in.valid && !rsp_ctx_valid && !evict_rsp_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = link_rsp_in.data.addr;
-    end else if (link_dat_in.valid && !dat_ctx_valid && !evict_data_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-    end else if (self_snoop_data.valid && !self_data_valid) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-    end else if (fab_rsp_in.valid && !evict_go_ok && !cfg.isolated) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = fab_rsp_in.data.addr;
-    end else if (accept && fab_snp_in.data.self_snoop && !accept_self_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = fab_snp_in.data.addr;
+    for (int e = 0; e < ERR_EVENTS; e++) begin
+      err[e]        = '0;
+      err[e].code   = ERR_NO_ENTRY;
+      err[e].source = SRC_EXPORT;
     end
+
+    // unmatched link response
+    err[0].valid = link_rsp_in.valid && !rsp_ctx_valid && !evict_rsp_ok;
+    err[0].addr  = link_rsp_in.data.addr;
+
+    // unmatched link data
+    err[1].valid = link_dat_in.valid && !dat_ctx_valid && !evict_data_ok;
+
+    // unmatched self-snoop data
+    err[2].valid = self_snoop_data.valid && !self_data_valid;
+
+    // unmatched fabric response
+    err[3].valid = fab_rsp_in.valid && !evict_go_ok && !cfg.isolated;
+    err[3].addr  = fab_rsp_in.data.addr;
+
+    // self-snoop with no matching entry
+    err[4].valid = accept && fab_snp_in.data.self_snoop && !accept_self_ok;
+    err[4].addr  = fab_snp_in.data.addr;
   end
 
 endmodule

@@ -2,7 +2,9 @@
 module sfx_in_decode
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    localparam int ERR_EVENTS = 6  // one per error condition
+) (
     input logic       isolated,
     input req_entry_t entry_q [IN_ENTRIES],
 
@@ -50,7 +52,7 @@ module sfx_in_decode
     input  logic       alloc_valid,
     input  logic       alloc_not_home,
     input  line_addr_t alloc_addr,
-    output err_event_t err
+    output err_event_t err        [ERR_EVENTS]
 );
 
   // selected entries are read field by field, so some bits stay unused
@@ -107,31 +109,34 @@ module sfx_in_decode
   // ERRORS
   // ---------------------------------------------------------------------------
   always_comb begin
-    err        = '0;
-    err.source = SRC_IN_TRACKER;
-    if (alloc_valid && alloc_not_home) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NOT_HOME;
-      err.addr  = alloc_addr;
-    end else if (link_write_valid && !link_write_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-    end else if (link_rsp_in.valid && !ack_in_ok && !link_cancel_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = link_rsp_in.data.addr;
-    end else if (fab_rsp_in.valid && !fab_rsp_mine && !rsnp_answer_ok && !isolated) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = fab_rsp_in.data.addr;
-    end else if (fab_write_unmatched && !isolated) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
-      err.addr  = fab_write.addr;
-    end else if (self_snoop_done.valid && !done_ok) begin
-      err.valid = 1'b1;
-      err.code  = ERR_NO_ENTRY;
+    for (int e = 0; e < ERR_EVENTS; e++) begin
+      err[e]        = '0;
+      err[e].code   = ERR_NO_ENTRY;
+      err[e].source = SRC_IN_TRACKER;
     end
+
+    // request for a line not homed here
+    err[0].valid = alloc_valid && alloc_not_home;
+    err[0].code  = ERR_NOT_HOME;
+    err[0].addr  = alloc_addr;
+
+    // unmatched link data
+    err[1].valid = link_write_valid && !link_write_ok;
+
+    // unmatched link response
+    err[2].valid = link_rsp_in.valid && !ack_in_ok && !link_cancel_ok;
+    err[2].addr  = link_rsp_in.data.addr;
+
+    // unmatched fabric response
+    err[3].valid = fab_rsp_in.valid && !fab_rsp_mine && !rsnp_answer_ok && !isolated;
+    err[3].addr  = fab_rsp_in.data.addr;
+
+    // unmatched fabric data
+    err[4].valid = fab_write_unmatched && !isolated;
+    err[4].addr  = fab_write.addr;
+
+    // unmatched self-snoop result
+    err[5].valid = self_snoop_done.valid && !done_ok;
   end
 
 endmodule

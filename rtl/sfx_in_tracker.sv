@@ -3,8 +3,9 @@ module sfx_in_tracker
   import sfx_pkg::*;
   import sfx_in_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS    = 2,
+    localparam int LINKS      = SOCKETS - 1,
+    localparam int ERR_EVENTS = 6            // one per error condition of the decode
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,7 @@ module sfx_in_tracker
     sfx_search_if.requester ot_search,
     sfx_stream_if.dst self_snoop_done,
     sfx_stream_if.src self_snoop_data,
-    output err_event_t err
+    output err_event_t err[ERR_EVENTS]
 );
 
   localparam int REPORT_DEPTH = 4;

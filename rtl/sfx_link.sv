@@ -2,8 +2,9 @@
 module sfx_link
   import sfx_pkg::*;
 #(
-    parameter int LINK    = 0,
-    parameter int SOCKETS = 2
+    parameter  int LINK       = 0,
+    parameter  int SOCKETS    = 2,
+    localparam int ERR_EVENTS = 3  // one per error condition
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,7 +62,7 @@ module sfx_link
 
     output logic       fatal,
     output logic       busy,
-    output err_event_t err
+    output err_event_t err        [ERR_EVENTS]
 );
 
   localparam err_source_e SOURCE = err_source_e'(int'(SRC_LINK0) + LINK);
@@ -168,23 +169,26 @@ module sfx_link
   // ---------------------------------------------------------------------------
   // ERRORS
   // ---------------------------------------------------------------------------
-  // One event a cycle: a CRC count that meets a fatal event in the same cycle
-  // is dropped, because the fatal error ends the link anyway.
+  // A CRC error in the cycle of a fatal error is still counted.
+  logic [ERR_EVENTS-1:0] err_event;
+  err_code_e             err_code  [ERR_EVENTS];
+
+  assign err_event = {crc_error, link_down && !fatal, replay_limit_hit && !fatal};
+  assign err_code[0] = ERR_REPLAY_LIMIT;
+  assign err_code[1] = ERR_LINK_DOWN;
+  assign err_code[2] = ERR_CRC;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err <= '0;
+      for (int e = 0; e < ERR_EVENTS; e++) begin
+        err[e] <= '0;
+      end
     end else begin
-      err        <= '0;
-      err.source <= SOURCE;
-      if (replay_limit_hit && !fatal) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_REPLAY_LIMIT;
-      end else if (link_down && !fatal) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_LINK_DOWN;
-      end else if (crc_error) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_CRC;
+      for (int e = 0; e < ERR_EVENTS; e++) begin
+        err[e].valid  <= err_event[e];
+        err[e].code   <= err_code[e];
+        err[e].source <= SOURCE;
+        err[e].addr   <= '0;
       end
     end
   end

@@ -3,9 +3,10 @@ module sfx_out_tracker
   import sfx_pkg::*;
   import sfx_out_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    parameter  int ENTRIES = OUT_ENTRIES,  // 64 is the only shipped size
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS    = 2,
+    parameter  int ENTRIES    = OUT_ENTRIES,  // 64 is the only shipped size
+    localparam int LINKS      = SOCKETS - 1,
+    localparam int ERR_EVENTS = 5             // one per error condition
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,10 +25,8 @@ module sfx_out_tracker
     sfx_stream_if.dst link_rsp_in,
     sfx_stream_if.dst link_dat_in,
     sfx_search_if.responder search,
-    output err_event_t err
+    output err_event_t err[ERR_EVENTS]
 );
-
-  localparam int ERR_SOURCES = 5;
 
   // A reduced build (ENTRIES below GROUPS) puts one entry in each of the
   // first ENTRIES groups and leaves the rest without entries.
@@ -141,13 +140,9 @@ module sfx_out_tracker
   logic [ENTRIES-1:0] link_hold;
 
   // ERRORS
-  logic [ERR_SOURCES-1:0] err_event;
-  err_code_e err_code[ERR_SOURCES];
-  line_addr_t err_addr[ERR_SOURCES];
-  logic [ERR_SOURCES-1:0] err_pending;
-  err_code_e err_pending_code[ERR_SOURCES];
-  line_addr_t err_pending_addr[ERR_SOURCES];
-  logic [ERR_SOURCES-1:0] err_report;
+  logic [ERR_EVENTS-1:0] err_event;
+  err_code_e err_code[ERR_EVENTS];
+  line_addr_t err_addr[ERR_EVENTS];
 
   // ---------------------------------------------------------------------------
   // ENTRY TABLE
@@ -559,9 +554,6 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // ERROR LOG
   // ---------------------------------------------------------------------------
-  // Each source holds one pending event and the lowest pending one is
-  // reported per cycle. An event that finds its source still pending is not
-  // reported again.
   assign err_event = {link_rsp_remote_error, link_dat_bad, link_rsp_bad, wb_push_bad, comp_ack_bad};
   assign err_code[0] = ERR_NO_ENTRY;
   assign err_code[1] = ERR_NO_ENTRY;
@@ -574,40 +566,19 @@ module sfx_out_tracker
   assign err_addr[3] = info_q[link_dat_entry].addr;
   assign err_addr[4] = link_rsp_in.data.addr;
 
-  always_comb begin
-    err_report = '0;
-    for (int s = ERR_SOURCES - 1; s >= 0; s--) begin
-      if (err_pending[s]) err_report = ERR_SOURCES'(1) << s;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_pending <= '0;
-      err         <= '0;
-    end else begin
-      err <= '0;
-      for (int s = 0; s < ERR_SOURCES; s++) begin
-        if (err_report[s]) begin
-          err.valid  <= 1'b1;
-          err.code   <= err_pending_code[s];
-          err.source <= SRC_OUT_TRACKER;
-          err.addr   <= err_pending_addr[s];
-        end
-        if (err_event[s] && (!err_pending[s] || err_report[s])) begin
-          err_pending[s] <= 1'b1;
-        end else if (err_report[s]) begin
-          err_pending[s] <= 1'b0;
-        end
+      for (int e = 0; e < ERR_EVENTS; e++) begin
+        err[e] <= '0;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < ERR_SOURCES; s++) begin
-      if (err_event[s] && (!err_pending[s] || err_report[s])) begin
-        err_pending_code[s] <= err_code[s];
-        err_pending_addr[s] <= err_addr[s];
+    end else begin
+      for (int e = 0; e < ERR_EVENTS; e++) begin
+        err[e].valid  <= err_event[e];
+        err[e].source <= SRC_OUT_TRACKER;
+        if (err_event[e]) begin
+          err[e].code <= err_code[e];
+          err[e].addr <= err_addr[e];
+        end
       end
     end
   end

@@ -1,7 +1,9 @@
 // Remote-sharer filter: 2048 sets of 16 ways in SRAM, with pins and victim choice.
 module sfx_sharer_filter
   import sfx_pkg::*;
-(
+#(
+    localparam int ERR_EVENTS = 3  // one per error condition
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,7 +14,7 @@ module sfx_sharer_filter
     output logic                         ready,
     output logic       [FILTER_WAYS-1:0] way_empty,
     output logic       [FILTER_WAYS-1:0] way_retain,
-    output err_event_t                   err
+    output err_event_t                   err       [ERR_EVENTS]
 );
 
   localparam int READ_PORTS = 4;
@@ -564,21 +566,28 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // Dropped requests: a lookup into a busy slot, a write that does not match
   // its pin, a move from an empty slot or into a busy one, and the release of
-  // a reservation over a valid line. When two meet in
-  // one cycle only the first in that order is logged.
+  // a reservation over a valid line.
+  logic       [ERR_EVENTS-1:0] err_event;
+  line_addr_t                  err_addr  [ERR_EVENTS];
+
+  assign err_event = {move_go && !move_ok, check_valid_q && !check_ok, s2_drop};
+  assign err_addr[0] = {s2_tag, s2_set};
+  assign err_addr[1] = {check_tag_q, check_set_q};
+  assign err_addr[2] = move_addr;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err <= '0;
+      for (int e = 0; e < ERR_EVENTS; e++) begin
+        err[e] <= '0;
+      end
     end else begin
-      err.valid  <= s2_drop || (check_valid_q && !check_ok) || (move_go && !move_ok);
-      err.code   <= ERR_NO_ENTRY;
-      err.source <= SRC_FILTER;
-      if (s2_drop) begin
-        err.addr <= {s2_tag, s2_set};
-      end else if (check_valid_q && !check_ok) begin
-        err.addr <= {check_tag_q, check_set_q};
-      end else begin
-        err.addr <= move_addr;
+      for (int e = 0; e < ERR_EVENTS; e++) begin
+        err[e].valid  <= err_event[e];
+        err[e].code   <= ERR_NO_ENTRY;
+        err[e].source <= SRC_FILTER;
+        if (err_event[e]) begin
+          err[e].addr <= err_addr[e];
+        end
       end
     end
   end

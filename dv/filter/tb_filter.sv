@@ -33,7 +33,7 @@ module tb_filter;
   logic                         ready;
   logic       [FILTER_WAYS-1:0] way_empty;
   logic       [FILTER_WAYS-1:0] way_retain;
-  err_event_t                   err;
+  err_event_t                   err       [3];  // one per error condition
 
   sfx_sharer_filter u_dut (
       .clk       (clk),
@@ -490,11 +490,13 @@ module tb_filter;
       end
       m_count_lag[w] = m_count[w];
     end
-    if (err.valid) begin
-      err_seen++;
-      if (err.code != ERR_NO_ENTRY || err.source != SRC_FILTER)
-        fail($sformatf("err event %p", err));
-      if (err_seen > err_expected) fail("error event without a protocol violation");
+    foreach (err[e]) begin
+      if (err[e].valid) begin
+        err_seen++;
+        if (err[e].code != ERR_NO_ENTRY || err[e].source != SRC_FILTER)
+          fail($sformatf("err event %p", err[e]));
+        if (err_seen > err_expected) fail("error event without a protocol violation");
+      end
     end
   endfunction
 

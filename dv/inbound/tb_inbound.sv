@@ -77,8 +77,8 @@ module tb_inbound;
   logic [GROUPS-1:0] group_clk;
   logic [MAX_SOCKETS-1:0] req_credit_return;
   logic [MAX_SOCKETS-1:0] snp_credit_return;
-  err_event_t err_it;
-  err_event_t err_xs;
+  err_event_t err_it[6];  // one per error condition of each unit
+  err_event_t err_xs[5];
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_gate
     sfx_clock_gate u_gate (
@@ -344,7 +344,7 @@ module tb_inbound;
   // The hold knobs sit between the DUT clients and the filter ports.
   sfx_filter_if filter_xs_port (.clk(clk), .rst_n(rst_n));
   sfx_filter_if filter_it_port (.clk(clk), .rst_n(rst_n));
-  err_event_t err_filter;
+  err_event_t err_filter[3];
   logic [FILTER_WAYS-1:0] way_empty;
   logic [FILTER_WAYS-1:0] way_retain;
 
@@ -390,7 +390,11 @@ module tb_inbound;
   );
 
   always @(posedge clk) begin
-    if (rst_n && err_filter.valid) fail($sformatf("filter reported error %s", err_filter.code.name()));
+    foreach (err_filter[e]) begin
+      if (rst_n && err_filter[e].valid) begin
+        fail($sformatf("filter reported error %s", err_filter[e].code.name()));
+      end
+    end
     if (rst_n && filter_xs.req_valid && filter_xs.req_ready) filter_accepts++;
     if (rst_n && filter_xs.move_valid && filter_xs.move_ready) filter_accepts++;
     if (rst_n && filter_it.req_valid && filter_it.req_ready) begin
@@ -1302,16 +1306,20 @@ module tb_inbound;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (err_it.valid) begin
-        if (err_it.code == ERR_NOT_HOME) err_not_home++;
-        else begin
-          err_other++;
-          fail($sformatf("inbound tracker reported error %s", err_it.code.name()));
+      foreach (err_it[e]) begin
+        if (err_it[e].valid) begin
+          if (err_it[e].code == ERR_NOT_HOME) err_not_home++;
+          else begin
+            err_other++;
+            fail($sformatf("inbound tracker reported error %s", err_it[e].code.name()));
+          end
         end
       end
-      if (err_xs.valid) begin
-        err_other++;
-        fail($sformatf("export snoop engine reported error %s (rsp %b dat %b sdata %b frsp %b snp %b)", err_xs.code.name(), ls_xs_rsp.valid, ls_xs_dat.valid, it_xs_data.valid, fp_xs_rsp.valid, fp_xs_snp.valid));
+      foreach (err_xs[e]) begin
+        if (err_xs[e].valid) begin
+          err_other++;
+          fail($sformatf("export snoop engine reported error %s (rsp %b dat %b sdata %b frsp %b snp %b)", err_xs[e].code.name(), ls_xs_rsp.valid, ls_xs_dat.valid, it_xs_data.valid, fp_xs_rsp.valid, fp_xs_snp.valid));
+        end
       end
       // retirements that the allocation stage must see beside its CAM result
       if (u_in_tracker.u_alloc.s2_valid_q) begin

@@ -93,7 +93,7 @@ module tb_link;
   logic       [SIDES-1:0] count_replayed;
   logic       [SIDES-1:0] fatal;
   logic       [SIDES-1:0] busy;
-  err_event_t             err               [SIDES];
+  err_event_t             err               [SIDES][3];  // one per error condition
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
     sfx_cfg_if cfg (
@@ -914,10 +914,12 @@ module tb_link;
   int err_count[SIDES][16];
   always @(posedge clk) begin
     for (int s = 0; s < SIDES; s++) begin
-      if (rst_n && err[s].valid) begin
-        err_count[s][err[s].code]++;
-        if (err[s].source != SRC_LINK0)
-          fail($sformatf("side %0d: error source %0d", s, err[s].source));
+      for (int e = 0; e < 3; e++) begin
+        if (rst_n && err[s][e].valid) begin
+          err_count[s][err[s][e].code]++;
+          if (err[s][e].source != SRC_LINK0)
+            fail($sformatf("side %0d: error source %0d", s, err[s][e].source));
+        end
       end
     end
   end

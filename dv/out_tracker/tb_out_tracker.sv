@@ -86,7 +86,7 @@ module tb_out_tracker;
   logic [GROUPS-1:0] group_clk;
   logic [GROUPS-1:0] group_force;
   err_event_t err_fp;
-  err_event_t err_ot;
+  err_event_t err_ot[5];  // one per error condition of the tracker
 
   sfx_cfg_if cfg (
       .clk  (clk),
@@ -695,11 +695,13 @@ module tb_out_tracker;
     end
 
     // ERROR EVENTS
-    if (err_ot.valid && err_ot.code == ERR_NO_ENTRY && p_stray > 0) begin
-      stray_events++;
-    end else if (err_ot.valid) begin
-      if (!(err_ot.code == ERR_REMOTE_ERROR && p_err > 0)) begin
-        fail($sformatf("unexpected tracker error event %s", err_ot.code.name()));
+    foreach (err_ot[e]) begin
+      if (err_ot[e].valid && err_ot[e].code == ERR_NO_ENTRY && p_stray > 0) begin
+        stray_events++;
+      end else if (err_ot[e].valid) begin
+        if (!(err_ot[e].code == ERR_REMOTE_ERROR && p_err > 0)) begin
+          fail($sformatf("unexpected tracker error event %s", err_ot[e].code.name()));
+        end
       end
     end
     if (err_fp.valid && err_fp.code == ERR_NO_ENTRY && units_mode) begin
