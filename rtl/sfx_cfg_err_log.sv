@@ -108,14 +108,23 @@ module sfx_cfg_err_log
   end
 
   // COUNTERS
-  always_comb begin
-    total_events = '0;
-    crc_events   = '0;
+  // The events of a cycle are summed in a tree of pairs, so the sum is
+  // log2(SOURCES) adders deep rather than SOURCES.
+  function automatic logic [SOURCE_W-1:0] count_ones(logic [SOURCES-1:0] bits);
+    logic [SOURCE_W-1:0] partial[SOURCES];
     for (int s = 0; s < SOURCES; s++) begin
-      total_events = total_events + SOURCE_W'(counted[s] && !crc_event[s]);
-      crc_events   = crc_events + SOURCE_W'(crc_event[s]);
+      partial[s] = SOURCE_W'(bits[s]);
     end
-  end
+    for (int step = 1; step < SOURCES; step = step * 2) begin
+      for (int s = 0; s + step < SOURCES; s = s + 2 * step) begin
+        partial[s] = partial[s] + partial[s+step];
+      end
+    end
+    return partial[0];
+  endfunction
+
+  assign total_events = count_ones(counted & ~crc_event);
+  assign crc_events   = count_ones(crc_event);
 
   assign total_sum = {1'b0, total_count} + (COUNT_W + 1)'(total_events);
   assign crc_sum   = {1'b0, crc_count} + (COUNT_W + 1)'(crc_events);
