@@ -318,9 +318,9 @@ module sfx_bridge
   err_event_t err_link[LINKS*LINK_ERR_EVENTS];
 
   // link counter strobes
-  logic [LINKS-1:0] link_data_first;
-  logic [LINKS-1:0] link_slot;
-  logic [LINKS-1:0] link_replayed;
+  logic [LINKS-1:0] link_data_first;  // data flit sent for the first time
+  logic [LINKS-1:0] link_slot;  // flit slot while up and active
+  logic [LINKS-1:0] link_replayed;  // flit resent
 
   // link switch to link pairs, one element per link
   logic [LINKS-1:0] lk_tx_req_valid;
@@ -348,13 +348,6 @@ module sfx_bridge
   logic [LINKS-1:0] lk_req_credit_return;
   logic [LINKS-1:0] lk_snp_credit_return;
   logic [LINKS-1:0] lk_busy;  // entries, credits or replay flits outstanding
-  // Per-cycle events for LINK_SLOTS, LINK_DATA_FIRST and LINK_REPLAYED, which
-  // the configuration registers do not count yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LINKS-1:0] lk_count_slot;
-  logic [LINKS-1:0] lk_count_data_first;
-  logic [LINKS-1:0] lk_count_replayed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // link power
   localparam int PM_UNITS = 6;  // unit streams into the link switch
@@ -367,7 +360,6 @@ module sfx_bridge
   logic [31:0] pm_standby_cycles[LINKS];
   logic [31:0] pm_group_on_cycles;
   logic [31:0] pm_cycles;
-  flit_trailer_t pm_tx_trailer[LINKS];
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION
@@ -665,15 +657,13 @@ module sfx_bridge
         .phy_pm_req       (phy_pm_req[l]),
         .phy_pm_ack       (phy_pm_ack[l]),
         .phy_wake         (phy_wake[l]),
-        .count_slot       (lk_count_slot[l]),
-        .count_data_first (lk_count_data_first[l]),
-        .count_replayed   (lk_count_replayed[l]),
+        .count_slot       (link_slot[l]),
+        .count_data_first (link_data_first[l]),
+        .count_replayed   (link_replayed[l]),
         .fatal            (link_fatal[l]),
         .busy             (lk_busy[l]),
         .err              (err)
     );
-
-    assign pm_tx_trailer[l] = phy_tx_flit[l].trailer;
 
     for (genvar e = 0; e < LINK_ERR_EVENTS; e++) begin : g_err
       assign err_link[l*LINK_ERR_EVENTS+e] = err[e];
@@ -718,12 +708,6 @@ module sfx_bridge
       .switch_valid   (pm_switch_valid),
       .switch_socket  (pm_switch_socket),
       .link_pm        (pm_link_state),
-      .link_usable    (link_usable),
-      .tx_valid       (phy_tx_valid),
-      .tx_trailer     (pm_tx_trailer),
-      .data_first     (link_data_first),
-      .slot           (link_slot),
-      .replayed       (link_replayed),
       .link_hold      (pm_link_hold),
       .link_wake      (pm_link_wake),
       .sleep_cycles   (pm_sleep_cycles),

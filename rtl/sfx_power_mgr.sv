@@ -31,14 +31,6 @@ module sfx_power_mgr
     output logic       [LINKS-1:0] link_hold,             // entries wait on the link
     output logic       [LINKS-1:0] link_wake,             // work for the link is on its way
 
-    // LINK ACTIVITY
-    input  logic          [LINKS-1:0] link_usable,         // up, not fatal, not isolated
-    input  logic          [LINKS-1:0] tx_valid,
-    input  flit_trailer_t             tx_trailer [LINKS],
-    output logic          [LINKS-1:0] data_first,          // data flit sent for the first time
-    output logic          [LINKS-1:0] slot,                // flit slot while up and active
-    output logic          [LINKS-1:0] replayed,            // sequenced flit sent again
-
     // COUNTERS
     output logic [31:0] sleep_cycles   [LINKS],
     output logic [31:0] standby_cycles [LINKS],
@@ -132,44 +124,6 @@ module sfx_power_mgr
     end else begin
       link_wake <= wake_next;
       link_hold <= {LINKS{entries_active}};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // LINK ACTIVITY STROBES
-  // ---------------------------------------------------------------------------
-  // Decoded from the flits handed to the PHY. A sequenced flit is new when it
-  // carries the next unused sequence number, because a replay only resends
-  // numbers below it.
-  logic [LINKS-1:0] sequenced;
-  logic [LINKS-1:0] fresh;
-  logic [SEQ_W-1:0] next_seq  [LINKS];
-
-  always_comb begin
-    for (int l = 0; l < LINKS; l++) begin
-      sequenced[l] = tx_valid[l] &&
-          (tx_trailer[l].kind == FLIT_CONTROL || tx_trailer[l].kind == FLIT_DATA);
-      fresh[l] = sequenced[l] && tx_trailer[l].seq == next_seq[l];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_first <= '0;
-      slot       <= '0;
-      replayed   <= '0;
-      for (int l = 0; l < LINKS; l++) begin
-        next_seq[l] <= '0;
-      end
-    end else begin
-      for (int l = 0; l < LINKS; l++) begin
-        if (fresh[l]) begin
-          next_seq[l] <= next_seq[l] + 1'b1;
-        end
-        data_first[l] <= fresh[l] && tx_trailer[l].kind == FLIT_DATA;
-        slot[l]       <= link_usable[l] && link_pm[l] == PM_ACTIVE;
-        replayed[l]   <= sequenced[l] && !fresh[l];
-      end
     end
   end
 

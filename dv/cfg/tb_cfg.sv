@@ -201,20 +201,26 @@ module tb_cfg;
       .FILTER_EVENTS(FILTER_EVENTS),
       .LINK_EVENTS  (LINK_EVENTS)
   ) u_cfg_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .apb_psel   (apb_psel),
-      .apb_penable(apb_penable),
-      .apb_pready (apb_pready),
-      .apb_pslverr(apb_pslverr),
-      .irq        (irq),
-      .isolated   (isolated_q),
-      .err_fp     (err_fp),
-      .err_ot     (err_ot),
-      .err_it     (err_it),
-      .err_xs     (err_xs),
-      .err_filter (err_filter),
-      .err_link   (err_link)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .irq            (irq),
+      .isolated       (isolated_q),
+      .link_up        (link_up),
+      .link_fatal     (link_fatal),
+      .link_pm        (link_pm),
+      .link_slot      (link_slot),
+      .link_data_first(link_data_first),
+      .link_replayed  (link_replayed),
+      .err_fp         (err_fp),
+      .err_ot         (err_ot),
+      .err_it         (err_it),
+      .err_xs         (err_xs),
+      .err_filter     (err_filter),
+      .err_link       (err_link)
   );
 
   // ---------------------------------------------------------------------------
@@ -916,10 +922,14 @@ module tb_cfg;
     expect_read("CYCLES input", CYCLES, 32'h8765_4321);
     expect_read("STATUS link_pm sleep", STATUS, 32'h0002_0000);
 
-    // link counters count their strobes
+    // link counters count their strobes, which come in flit slots of an
+    // active link that is up
+    link_pm[0] = PM_ACTIVE;
+    link_up = '1;
+    @(negedge clk);
     for (int c = 0; c < 20; c++) begin
       link_data_first[0] = c % 4 == 0;
-      link_slot[0] = c % 2 == 0 || c == 7;
+      link_slot[0] = c % 2 == 0 || c == 7 || c >= 17;
       link_replayed[0] = c >= 17;
       @(negedge clk);
     end
@@ -928,10 +938,10 @@ module tb_cfg;
     link_replayed = '0;
     @(negedge clk);
     expect_read("LINK_DATA_FIRST 0 count", LINK_DATA_FIRST, 32'd5);
-    expect_read("LINK_SLOTS 0 count", LINK_SLOTS, 32'd11);
+    expect_read("LINK_SLOTS 0 count", LINK_SLOTS, 32'd13);
     expect_read("LINK_REPLAYED 0 count", LINK_REPLAYED, 32'd3);
     apb_write(LINK_SLOTS, 32'h0);
-    expect_read("LINK_SLOTS 0 after a write", LINK_SLOTS, 32'd11);
+    expect_read("LINK_SLOTS 0 after a write", LINK_SLOTS, 32'd13);
 
     // a reset restarts them
     apply_reset(1'b1);

@@ -184,6 +184,9 @@ module tb_wrap;
   int unsigned              ot_expected        [GROUPS];
   int unsigned              it_expected        [GROUPS];
   int unsigned              pm_errors = 0;
+  sfx_pkg::pm_state_e       link_pm            [1];
+
+  initial link_pm[0] = sfx_pkg::PM_ACTIVE;
 
   sfx_cfg_if pm_cfg (
       .clk  (clk),
@@ -203,99 +206,8 @@ module tb_wrap;
       .way_empty    (way_retain_in),
       .way_retain_in(way_retain_in),
       .way_retain   (way_retain),
-      .link_pm      (link_pm),
-      .link_usable  (link_usable),
-      .tx_valid     (tx_valid),
-      .tx_trailer   (tx_trailer),
-      .data_first   (data_first),
-      .slot         (slot),
-      .replayed     (replayed)
+      .link_pm      (link_pm)
   );
-
-  // ---------------------------------------------------------------------------
-  // LINK ACTIVITY STROBES
-  // ---------------------------------------------------------------------------
-  // A transmitter model sends idle, link and sequenced flits and replays
-  // go-back-N from a random point of its 64-flit window. It knows which flits
-  // are new, so the strobes it expects do not come from the decoder.
-  localparam int WINDOW = 64;
-  localparam int SEQ_W = sfx_pkg::SEQ_W;
-
-  sfx_pkg::pm_state_e                 link_pm                                      [1];
-  logic                   [      0:0] link_usable = '0;
-  logic                   [      0:0] tx_valid = '0;
-  sfx_pkg::flit_trailer_t             tx_trailer                                   [1];
-  logic                   [      0:0] data_first;
-  logic                   [      0:0] slot;
-  logic                   [      0:0] replayed;
-  logic                   [SEQ_W-1:0] next_new = '0;
-  logic                   [SEQ_W-1:0] resend = '0;
-  int unsigned                        sent = 0;  // sequenced flits since reset
-  bit                                 replaying = 1'b0;
-  logic                   [      2:0] expected = '0;  // data_first, slot, replayed
-  int unsigned                        strobe_counts                                [3];
-  int unsigned                        strobe_errors = 0;
-
-  initial begin
-    link_pm[0] = sfx_pkg::PM_ACTIVE;
-    tx_trailer[0] = '0;
-    for (int k = 0; k < 3; k++) strobe_counts[k] = 0;
-  end
-
-  always @(negedge clk) begin
-    int unsigned oldest;
-    int pick;
-    logic [2:0] want;
-
-    // the strobes of the flit driven at the last falling edge
-    if ({data_first[0], slot[0], replayed[0]} !== expected) begin
-      strobe_errors++;
-      $display("link strobes %b, expected %b", {data_first[0], slot[0], replayed[0]}, expected);
-    end
-    for (int k = 0; k < 3; k++) strobe_counts[k] += int'(expected[k]);
-
-    // next flit
-    link_usable[0] = $urandom_range(99) < 90;
-    link_pm[0] = ($urandom_range(99) < 80) ? sfx_pkg::PM_ACTIVE : sfx_pkg::PM_STANDBY;
-    tx_trailer[0] = '0;
-    tx_trailer[0].seq = SEQ_W'($urandom());
-    pick = $urandom_range(99);
-    want = '0;
-    tx_valid[0] = pick >= 10;
-    if (!replaying && sent != 0 && pick < 13) begin
-      oldest = (sent < WINDOW) ? sent : WINDOW;
-      resend = next_new - SEQ_W'($urandom_range(oldest, 1));
-      replaying = 1'b1;
-    end
-    if (pick < 10) begin
-      tx_trailer[0].kind = sfx_pkg::flit_kind_e'($urandom_range(3));
-    end else if (pick < 25) begin
-      tx_trailer[0].kind = ($urandom_range(1) != 0) ? sfx_pkg::FLIT_IDLE : sfx_pkg::FLIT_LINK;
-    end else begin
-      tx_trailer[0].kind = ($urandom_range(1) != 0) ? sfx_pkg::FLIT_DATA : sfx_pkg::FLIT_CONTROL;
-      if (replaying) begin
-        tx_trailer[0].seq = resend;
-        resend = resend + 1'b1;
-        replaying = resend != next_new;
-        want[0] = 1'b1;
-      end else begin
-        tx_trailer[0].seq = next_new;
-        next_new = next_new + 1'b1;
-        sent++;
-        want[2] = tx_trailer[0].kind == sfx_pkg::FLIT_DATA;
-      end
-    end
-    want[1] = link_usable[0] && link_pm[0] == sfx_pkg::PM_ACTIVE;
-
-    // pm_rst_n now holds the value of the next rising edge
-    if (!pm_rst_n) begin
-      next_new = '0;
-      sent = 0;
-      replaying = 1'b0;
-      want = '0;
-    end
-    expected = want;
-  end
 
   always @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -357,12 +269,7 @@ module tb_wrap;
     run <= 1'b0;
     repeat (4) @(posedge clk);
 
-    failures = gate_errors + pm_errors + strobe_errors;
-    if (strobe_counts[0] < CYCLES / 20 || strobe_counts[2] < CYCLES / 20) begin
-      $display("link strobes: only %0d replayed and %0d first data flits", strobe_counts[0],
-               strobe_counts[2]);
-      failures++;
-    end
+    failures = gate_errors + pm_errors;
     if (gclk_edges < CYCLES / 4) begin
       $display("clock gate: only %0d gated edges", gclk_edges);
       failures++;

@@ -1,4 +1,4 @@
-// Checker for sfx_cfg: APB answers, reset behaviour, isolation flop and error event inputs.
+// Checker for sfx_cfg: APB answers, reset behaviour, isolation flop, link strobes and error events.
 module sfx_cfg_chk
   import sfx_pkg::*;
 #(
@@ -18,6 +18,12 @@ module sfx_cfg_chk
     input logic       apb_pslverr,
     input logic       irq,
     input logic       isolated,
+    input logic       [LINKS-1:0] link_up,
+    input logic       [LINKS-1:0] link_fatal,
+    input pm_state_e              link_pm        [LINKS],
+    input logic       [LINKS-1:0] link_slot,
+    input logic       [LINKS-1:0] link_data_first,
+    input logic       [LINKS-1:0] link_replayed,
     input err_event_t err_fp     [        FP_EVENTS],
     input err_event_t err_ot     [        OT_EVENTS],
     input err_event_t err_it     [        IT_EVENTS],
@@ -71,6 +77,41 @@ module sfx_cfg_chk
   a_isolated_irq :
   assert property (@(posedge clk) rst_n && !$past(rst_n) && isolated |=> irq || !rst_n)
   else $error("sfx_cfg_chk: no interrupt in the second cycle after a bridge-only reset");
+
+  // LINK COUNTER STROBES
+  // The link's flops take their reset at the first edge, so the reset check
+  // starts at the second reset cycle.
+  a_strobes_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
+                   (link_slot | link_data_first | link_replayed) == '0)
+  else $error("sfx_cfg_chk: link counter strobe during reset");
+
+  a_strobes_quiet_first_cycle :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |->
+                   (link_slot | link_data_first | link_replayed) == '0)
+  else $error("sfx_cfg_chk: link counter strobe in the first cycle after reset");
+
+  for (genvar l = 0; l < LINKS; l++) begin : g_strobe
+    // A slot counts only on a link that was up, not fatal and not isolated
+    // when its flit was chosen, and only while the link is active.
+    a_slot_usable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     link_slot[l] |-> $past(link_up[l] && !link_fatal[l] && !isolated))
+    else $error("sfx_cfg_chk: slot counted on link %0d while it was not usable", l);
+
+    a_slot_active :
+    assert property (@(posedge clk) disable iff (!rst_n) link_slot[l] |-> link_pm[l] == PM_ACTIVE)
+    else $error("sfx_cfg_chk: slot counted on link %0d outside PM_ACTIVE", l);
+
+    a_flit_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     link_data_first[l] || link_replayed[l] |-> link_slot[l])
+    else $error("sfx_cfg_chk: flit counted on link %0d outside a slot", l);
+
+    a_first_or_replayed :
+    assert property (@(posedge clk) disable iff (!rst_n) !(link_data_first[l] && link_replayed[l]))
+    else $error("sfx_cfg_chk: flit on link %0d counted as first and as replayed", l);
+  end
 
   // ERROR EVENTS
   function automatic logic well_formed(err_event_t event_in, err_source_e expected);

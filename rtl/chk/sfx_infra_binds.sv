@@ -18,20 +18,26 @@ bind sfx_cfg sfx_cfg_chk #(
     .FILTER_EVENTS(FILTER_EVENTS),
     .LINK_EVENTS  (LINK_EVENTS)
 ) u_cfg_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pready (apb_pready),
-    .apb_pslverr(apb_pslverr),
-    .irq        (irq),
-    .isolated   (isolated_q),
-    .err_fp     (err_fp),
-    .err_ot     (err_ot),
-    .err_it     (err_it),
-    .err_xs     (err_xs),
-    .err_filter (err_filter),
-    .err_link   (err_link)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .apb_psel       (apb_psel),
+    .apb_penable    (apb_penable),
+    .apb_pready     (apb_pready),
+    .apb_pslverr    (apb_pslverr),
+    .irq            (irq),
+    .isolated       (isolated_q),
+    .link_up        (link_up),
+    .link_fatal     (link_fatal),
+    .link_pm        (link_pm),
+    .link_slot      (link_slot),
+    .link_data_first(link_data_first),
+    .link_replayed  (link_replayed),
+    .err_fp         (err_fp),
+    .err_ot         (err_ot),
+    .err_it         (err_it),
+    .err_xs         (err_xs),
+    .err_filter     (err_filter),
+    .err_link       (err_link)
 );
 
 bind sfx_power_mgr sfx_power_mgr_chk #(
@@ -41,7 +47,5 @@ bind sfx_power_mgr sfx_power_mgr_chk #(
     .rst_n        (rst_n),
     .way_empty    (way_empty),
     .way_retain_in(way_retain_in),
-    .link_usable  (link_usable),
-    .tx_valid     (tx_valid),
     .link_pm      (link_pm)
 );

@@ -1,4 +1,4 @@
-// Checker for sfx_power_mgr: retention flags, and the PHY side of each link around reset.
+// Checker for sfx_power_mgr: retention flags, and the power state of each link around reset.
 module sfx_power_mgr_chk
   import sfx_pkg::*;
 #(
@@ -8,8 +8,6 @@ module sfx_power_mgr_chk
     input logic                        rst_n,
     input logic      [FILTER_WAYS-1:0] way_empty,
     input logic      [FILTER_WAYS-1:0] way_retain_in,
-    input logic      [      LINKS-1:0] link_usable,
-    input logic      [      LINKS-1:0] tx_valid,
     input pm_state_e                   link_pm      [LINKS]
 );
 
@@ -23,25 +21,17 @@ module sfx_power_mgr_chk
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> way_retain_in == '0)
   else $error("sfx_power_mgr_chk: way flagged for retention during reset");
 
-  // PHY IN RESET AND AFTER IT
+  // LINK POWER IN RESET AND AFTER IT
   // The link's flops take their reset at the first edge, so the reset checks
   // start at the second reset cycle.
   for (genvar l = 0; l < LINKS; l++) begin : g_link
-    a_tx_quiet_in_reset :
-    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !tx_valid[l] && link_pm[l] == PM_ACTIVE)
-    else $error("sfx_power_mgr_chk: link %0d sends or is in low power during reset", l);
+    a_active_in_reset :
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> link_pm[l] == PM_ACTIVE)
+    else $error("sfx_power_mgr_chk: link %0d in low power during reset", l);
 
-    a_tx_quiet_first_cycle :
-    assert property (@(posedge clk) rst_n && !$past(
-        rst_n
-    ) |-> !tx_valid[l] && link_pm[l] == PM_ACTIVE)
-    else $error("sfx_power_mgr_chk: link %0d sends in the first cycle after reset", l);
-
-    // A flit goes out only on a link that was up, not fatal and not isolated
-    // in the cycle before, so an isolated bridge never sends.
-    a_tx_only_usable :
-    assert property (@(posedge clk) disable iff (!rst_n) tx_valid[l] |-> $past(link_usable[l]))
-    else $error("sfx_power_mgr_chk: link %0d sends while it is not usable", l);
+    a_active_first_cycle :
+    assert property (@(posedge clk) rst_n && !$past(rst_n) |-> link_pm[l] == PM_ACTIVE)
+    else $error("sfx_power_mgr_chk: link %0d in low power in the first cycle after reset", l);
   end
 
 endmodule
