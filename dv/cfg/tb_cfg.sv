@@ -98,26 +98,37 @@ module tb_cfg;
   logic                  irq;
 
   // ERROR EVENT PORTS
-  // One slot per event port of the bridge, in source order: the fabric
-  // port's request decode and dropped beat, the outbound tracker, the inbound
-  // tracker, the export snoop engine, the filter and link 0.
+  // One slot per event port element of the duo bridge, in source order: the
+  // fabric port's request decode and dropped beat, then the error conditions
+  // of the outbound tracker, the inbound tracker, the export snoop engine,
+  // the filter and link 0.
   localparam int FP_EVENTS = 2;
-  localparam int EVENTS = FP_EVENTS + 4 + LINKS;
+  localparam int OT_EVENTS = 5;
+  localparam int IT_EVENTS = 6;
+  localparam int XS_EVENTS = 5;
+  localparam int FILTER_EVENTS = 3;
+  localparam int LINK_EVENTS = 3;
   localparam int SLOT_FP_REQUEST = 0;
   localparam int SLOT_FP_BEAT = 1;
-  localparam int SLOT_OT = 2;
-  localparam int SLOT_IT = 3;
-  localparam int SLOT_XS = 4;
-  localparam int SLOT_FILTER = 5;
-  localparam int SLOT_LINK0 = 6;
+  localparam int SLOT_OT = FP_EVENTS;
+  localparam int SLOT_IT = SLOT_OT + OT_EVENTS;
+  localparam int SLOT_XS = SLOT_IT + IT_EVENTS;
+  localparam int SLOT_FILTER = SLOT_XS + XS_EVENTS;
+  localparam int SLOT_LINK0 = SLOT_FILTER + FILTER_EVENTS;
+  localparam int EVENTS = SLOT_LINK0 + LINKS * LINK_EVENTS;
+
+  // link error conditions, in the order of the link's event port
+  localparam int LINK_EVENT_REPLAY_LIMIT = 0;
+  localparam int LINK_EVENT_DOWN = 1;
+  localparam int LINK_EVENT_CRC = 2;
 
   err_event_t events[EVENTS];
   err_event_t err_fp[FP_EVENTS];
-  err_event_t err_ot[1];
-  err_event_t err_it[1];
-  err_event_t err_xs[1];
-  err_event_t err_filter[1];
-  err_event_t err_link[LINKS];
+  err_event_t err_ot[OT_EVENTS];
+  err_event_t err_it[IT_EVENTS];
+  err_event_t err_xs[XS_EVENTS];
+  err_event_t err_filter[FILTER_EVENTS];
+  err_event_t err_link[LINKS*LINK_EVENTS];
 
   initial begin
     for (int e = 0; e < EVENTS; e++) begin
@@ -128,24 +139,20 @@ module tb_cfg;
   always_comb begin
     err_fp[0] = events[SLOT_FP_REQUEST];
     err_fp[1] = events[SLOT_FP_BEAT];
-    err_ot[0] = events[SLOT_OT];
-    err_it[0] = events[SLOT_IT];
-    err_xs[0] = events[SLOT_XS];
-    err_filter[0] = events[SLOT_FILTER];
-    for (int l = 0; l < LINKS; l++) begin
-      err_link[l] = events[SLOT_LINK0+l];
-    end
+    for (int e = 0; e < OT_EVENTS; e++) err_ot[e] = events[SLOT_OT+e];
+    for (int e = 0; e < IT_EVENTS; e++) err_it[e] = events[SLOT_IT+e];
+    for (int e = 0; e < XS_EVENTS; e++) err_xs[e] = events[SLOT_XS+e];
+    for (int e = 0; e < FILTER_EVENTS; e++) err_filter[e] = events[SLOT_FILTER+e];
+    for (int e = 0; e < LINKS * LINK_EVENTS; e++) err_link[e] = events[SLOT_LINK0+e];
   end
 
   function automatic err_source_e slot_source(int slot);
-    case (slot)
-      SLOT_FP_REQUEST, SLOT_FP_BEAT: return SRC_FABRIC_PORT;
-      SLOT_OT: return SRC_OUT_TRACKER;
-      SLOT_IT: return SRC_IN_TRACKER;
-      SLOT_XS: return SRC_EXPORT;
-      SLOT_FILTER: return SRC_FILTER;
-      default: return err_source_e'(int'(SRC_LINK0) + slot - SLOT_LINK0);
-    endcase
+    if (slot < SLOT_OT) return SRC_FABRIC_PORT;
+    if (slot < SLOT_IT) return SRC_OUT_TRACKER;
+    if (slot < SLOT_XS) return SRC_IN_TRACKER;
+    if (slot < SLOT_FILTER) return SRC_EXPORT;
+    if (slot < SLOT_LINK0) return SRC_FILTER;
+    return err_source_e'(int'(SRC_LINK0) + (slot - SLOT_LINK0) / LINK_EVENTS);
   endfunction
 
   always #5 clk = !clk;
@@ -156,8 +163,13 @@ module tb_cfg;
   );
 
   sfx_cfg #(
-      .SOCKETS  (SOCKETS),
-      .FP_EVENTS(FP_EVENTS)
+      .SOCKETS      (SOCKETS),
+      .FP_EVENTS    (FP_EVENTS),
+      .OT_EVENTS    (OT_EVENTS),
+      .IT_EVENTS    (IT_EVENTS),
+      .XS_EVENTS    (XS_EVENTS),
+      .FILTER_EVENTS(FILTER_EVENTS),
+      .LINK_EVENTS  (LINK_EVENTS)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -700,9 +712,9 @@ module tb_cfg;
       if (!cycle_events[e].valid) continue;
       model_status |= err_bit(cycle_events[e].code);
       if (cycle_events[e].code == ERR_CRC) begin
-        model_crc++;
+        if (model_crc != '1) model_crc++;
       end else begin
-        model_count++;
+        if (model_count != '1) model_count++;
         if (int'(cycle_events[e].source) < lowest) lowest = int'(cycle_events[e].source);
       end
     end
@@ -762,27 +774,40 @@ module tb_cfg;
     end
   endtask
 
+  // Code of each event port element as the bridge's units raise it: the
+  // outbound tracker's last condition is a remote error, the inbound
+  // tracker's first a request for a line not homed here, and a link reports
+  // the replay limit, the link going down and CRC errors in that order.
+  function automatic err_code_e slot_code(int slot);
+    if (slot == SLOT_FP_REQUEST) return ERR_UNMAPPED;
+    if (slot == SLOT_OT + OT_EVENTS - 1) return ERR_REMOTE_ERROR;
+    if (slot == SLOT_IT) return ERR_NOT_HOME;
+    if (slot >= SLOT_LINK0) begin
+      case ((slot - SLOT_LINK0) % LINK_EVENTS)
+        LINK_EVENT_REPLAY_LIMIT: return ERR_REPLAY_LIMIT;
+        LINK_EVENT_DOWN: return ERR_LINK_DOWN;
+        default: return ERR_CRC;
+      endcase
+    end
+    return ERR_NO_ENTRY;
+  endfunction
+
   function automatic err_event_t random_event(int slot);
     err_code_e code;
-    if (slot >= SLOT_LINK0) begin
-      case ($urandom_range(
-          2
-      ))
-        0: code = ERR_CRC;
-        1: code = ERR_REPLAY_LIMIT;
-        default: code = ERR_LINK_DOWN;
-      endcase
-    end else if (slot == SLOT_FP_REQUEST) begin
-      code = $urandom_range(1) ? ERR_UNMAPPED : ERR_NO_ENTRY;
-    end else if (slot == SLOT_FP_BEAT || slot == SLOT_XS || slot == SLOT_FILTER) begin
-      code = ERR_NO_ENTRY;
-    end else if (slot == SLOT_IT) begin
-      code = $urandom_range(1) ? ERR_NOT_HOME : ERR_NO_ENTRY;
-    end else begin
-      code = $urandom_range(1) ? ERR_REMOTE_ERROR : ERR_NO_ENTRY;
-    end
-    return make_event(code, slot_source(slot), line_addr_t'({$urandom(), $urandom()}));
+    code = slot_code(slot);
+    if (slot == SLOT_FP_REQUEST && $urandom_range(1) != 0) code = ERR_NO_ENTRY;
+    // a link event carries no line address
+    return make_event(code, slot_source(slot), slot >= SLOT_LINK0 ? '0 :
+                      line_addr_t'({$urandom(), $urandom()}));
   endfunction
+
+  function automatic err_event_t table_event(int slot, line_addr_t addr);
+    return make_event(slot_code(slot), slot_source(slot), slot >= SLOT_LINK0 ? '0 : addr);
+  endfunction
+
+  task automatic clear_events(output err_event_t cycle_events[EVENTS]);
+    for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
+  endtask
 
   task automatic test_simultaneous_errors();
     err_event_t cycle_events[EVENTS];
@@ -795,41 +820,36 @@ module tb_cfg;
       addr[e] = line_addr_t'({$urandom(), $urandom()});
     end
 
-    // every event port at once
-    cycle_events[SLOT_FP_REQUEST] = make_event(ERR_UNMAPPED, SRC_FABRIC_PORT, addr[0]);
-    cycle_events[SLOT_FP_BEAT] = make_event(ERR_NO_ENTRY, SRC_FABRIC_PORT, addr[1]);
-    cycle_events[SLOT_OT] = make_event(ERR_REMOTE_ERROR, SRC_OUT_TRACKER, addr[2]);
-    cycle_events[SLOT_IT] = make_event(ERR_NOT_HOME, SRC_IN_TRACKER, addr[3]);
-    cycle_events[SLOT_XS] = make_event(ERR_NO_ENTRY, SRC_EXPORT, addr[4]);
-    cycle_events[SLOT_FILTER] = make_event(ERR_NO_ENTRY, SRC_FILTER, addr[5]);
-    cycle_events[SLOT_LINK0] = make_event(ERR_CRC, SRC_LINK0, '0);
+    // every event port element at once: 24 events, of which the link's CRC
+    // error is the only one left out of ERR_COUNT
+    for (int e = 0; e < EVENTS; e++) cycle_events[e] = table_event(e, addr[e]);
     drive_cycle(cycle_events);
     repeat (3) @(negedge clk);
     check_log("all ports in one cycle");
-    check("all ports: ERR_COUNT from the table", 64'(model_count), 64'(6));
+    check("all ports: ERR_COUNT from the table", 64'(model_count), 64'(23));
     check("all ports: CRC_COUNT from the table", 64'(model_crc), 64'(1));
-    check("all ports: sticky bits from the table", 64'(model_status), 64'(32'h0000_014E));
+    check("all ports: sticky bits from the table", 64'(model_status), 64'(32'h0000_017E));
 
     // the fabric port's two events, alone, twice in a row
     apb_write(ERR_STATUS, 32'hFFFF_FFFF);
     model_clear_all();
-    for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
+    clear_events(cycle_events);
     cycle_events[SLOT_FP_REQUEST] = make_event(ERR_NO_ENTRY, SRC_FABRIC_PORT, addr[6]);
     cycle_events[SLOT_FP_BEAT] = make_event(ERR_NO_ENTRY, SRC_FABRIC_PORT, addr[0]);
     drive_cycle(cycle_events);
     drive_cycle(cycle_events);
     repeat (3) @(negedge clk);
     check_log("fabric port request and beat");
-    check("fabric port: ERR_COUNT from the table", 64'(model_count), 64'(10));
+    check("fabric port: ERR_COUNT from the table", 64'(model_count), 64'(27));
 
     // a link error in the cycle of a unit error, and a later lower source
     apb_write(ERR_STATUS, 32'hFFFF_FFFF);
     model_clear_all();
-    for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
+    clear_events(cycle_events);
     cycle_events[SLOT_FILTER] = make_event(ERR_NO_ENTRY, SRC_FILTER, addr[1]);
-    cycle_events[SLOT_LINK0]  = make_event(ERR_LINK_DOWN, SRC_LINK0, '0);
+    cycle_events[SLOT_LINK0+LINK_EVENT_DOWN] = make_event(ERR_LINK_DOWN, SRC_LINK0, '0);
     drive_cycle(cycle_events);
-    for (int e = 0; e < EVENTS; e++) cycle_events[e] = '0;
+    clear_events(cycle_events);
     cycle_events[SLOT_FP_REQUEST] = make_event(ERR_UNMAPPED, SRC_FABRIC_PORT, addr[2]);
     drive_cycle(cycle_events);
     repeat (3) @(negedge clk);
@@ -850,6 +870,122 @@ module tb_cfg;
       repeat (3) @(negedge clk);
       check_log($sformatf("burst %0d", burst));
     end
+  endtask
+
+  // Every unit alone raises all of its conditions in one cycle. The figures
+  // per unit come from the error table: the number of its conditions, the
+  // codes they carry, and ERR_CRC counted apart.
+  task automatic test_one_source_errors();
+    err_event_t cycle_events[EVENTS];
+    int first_slot[6] = '{SLOT_FP_REQUEST, SLOT_OT, SLOT_IT, SLOT_XS, SLOT_FILTER, SLOT_LINK0};
+    int slots[6] = '{FP_EVENTS, OT_EVENTS, IT_EVENTS, XS_EVENTS, FILTER_EVENTS, LINK_EVENTS};
+    int table_count[6] = '{2, 5, 6, 5, 3, 2};
+    int table_crc[6] = '{0, 0, 0, 0, 0, 1};
+    logic [31:0] table_bits[6] = '{32'h042, 32'h140, 32'h044, 32'h040, 32'h040, 32'h038};
+    logic [31:0] count_before;
+    logic [31:0] crc_before;
+    logic [31:0] first;
+
+    model_clear_all();
+    model_count = '0;
+    model_crc   = '0;
+    for (int u = 0; u < 6; u++) begin
+      apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+      model_clear_all();
+      count_before = model_count;
+      crc_before = model_crc;
+      clear_events(cycle_events);
+      for (int e = 0; e < slots[u]; e++) begin
+        cycle_events[first_slot[u]+e] = table_event(first_slot[u] + e, line_addr_t'({$urandom(),
+                                                                                    $urandom()}));
+      end
+      drive_cycle(cycle_events);
+      repeat (3) @(negedge clk);
+      check_log($sformatf("source %0d alone", int'(slot_source(first_slot[u]))));
+      check($sformatf("source %0d: ERR_COUNT step from the table", u),
+            64'(model_count - count_before), 64'(table_count[u]));
+      check($sformatf("source %0d: CRC_COUNT step from the table", u), 64'(model_crc - crc_before),
+            64'(table_crc[u]));
+      check($sformatf("source %0d: sticky bits from the table", u), 64'(model_status),
+            64'(table_bits[u]));
+      apb_read(ERR_FIRST, first);
+      check($sformatf("source %0d: ERR_FIRST source", u), 64'(first[11:8]),
+            64'(slot_source(first_slot[u])));
+    end
+
+    // one source over two cycles, then a lower source that comes too late
+    apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+    model_clear_all();
+    clear_events(cycle_events);
+    cycle_events[SLOT_IT+1] = table_event(SLOT_IT + 1, line_addr_t'({$urandom(), $urandom()}));
+    cycle_events[SLOT_IT+4] = table_event(SLOT_IT + 4, line_addr_t'({$urandom(), $urandom()}));
+    drive_cycle(cycle_events);
+    clear_events(cycle_events);
+    cycle_events[SLOT_IT] = table_event(SLOT_IT, line_addr_t'({$urandom(), $urandom()}));
+    cycle_events[SLOT_IT+2] = table_event(SLOT_IT + 2, line_addr_t'({$urandom(), $urandom()}));
+    cycle_events[SLOT_IT+5] = table_event(SLOT_IT + 5, line_addr_t'({$urandom(), $urandom()}));
+    drive_cycle(cycle_events);
+    clear_events(cycle_events);
+    cycle_events[SLOT_FP_BEAT] = table_event(SLOT_FP_BEAT, line_addr_t'({$urandom(), $urandom()}));
+    drive_cycle(cycle_events);
+    repeat (3) @(negedge clk);
+    check_log("inbound tracker over two cycles, then the fabric port");
+    check("two cycles: sticky bits from the table", 64'(model_status), 64'(32'h044));
+
+    // two sources with several conditions each, the higher one fuller
+    apb_write(ERR_STATUS, 32'hFFFF_FFFF);
+    model_clear_all();
+    count_before = model_count;
+    clear_events(cycle_events);
+    for (int e = 0; e < XS_EVENTS; e++) begin
+      cycle_events[SLOT_XS+e] = table_event(SLOT_XS + e, line_addr_t'({$urandom(), $urandom()}));
+    end
+    cycle_events[SLOT_OT+1] = table_event(SLOT_OT + 1, line_addr_t'({$urandom(), $urandom()}));
+    cycle_events[SLOT_OT+4] = table_event(SLOT_OT + 4, line_addr_t'({$urandom(), $urandom()}));
+    drive_cycle(cycle_events);
+    repeat (3) @(negedge clk);
+    check_log("outbound tracker and export snoop engine");
+    check("two sources: ERR_COUNT step from the table", 64'(model_count - count_before), 64'(7));
+    apb_read(ERR_FIRST, first);
+    check("two sources: ERR_FIRST source", 64'(first[11:8]), 64'(SRC_OUT_TRACKER));
+  endtask
+
+  // Counting to 2^32 takes too long, so the counters are preloaded near
+  // their limit. The events of one cycle are added exactly below the limit
+  // and the sum stops at all ones.
+  task automatic test_count_saturation();
+    err_event_t cycle_events[EVENTS];
+
+    model_clear_all();
+    @(negedge clk);
+    force u_dut.u_err_log.total_count = 32'hFFFF_FFF0;
+    force u_dut.u_err_log.crc_count = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release u_dut.u_err_log.total_count;
+    release u_dut.u_err_log.crc_count;
+    model_count = 32'hFFFF_FFF0;
+    model_crc   = 32'hFFFF_FFFE;
+    check_log("preloaded");
+
+    // ten events below the limit
+    clear_events(cycle_events);
+    for (int e = 0; e < OT_EVENTS; e++) cycle_events[SLOT_OT+e] = table_event(SLOT_OT + e, '0);
+    for (int e = 0; e < XS_EVENTS; e++) cycle_events[SLOT_XS+e] = table_event(SLOT_XS + e, '0);
+    cycle_events[SLOT_LINK0+LINK_EVENT_CRC] = table_event(SLOT_LINK0 + LINK_EVENT_CRC, '0);
+    drive_cycle(cycle_events);
+    repeat (3) @(negedge clk);
+    check_log("ten events and a CRC error near the limit");
+    check("near the limit: ERR_COUNT from the table", 64'(model_count), 64'(32'hFFFF_FFFA));
+    check("near the limit: CRC_COUNT from the table", 64'(model_crc), 64'(32'hFFFF_FFFF));
+
+    // every port across the limit, twice
+    for (int e = 0; e < EVENTS; e++) cycle_events[e] = table_event(e, '0);
+    drive_cycle(cycle_events);
+    drive_cycle(cycle_events);
+    repeat (3) @(negedge clk);
+    check_log("every port across the limit");
+    check("saturated: ERR_COUNT from the table", 64'(model_count), 64'(32'hFFFF_FFFF));
+    check("saturated: CRC_COUNT from the table", 64'(model_crc), 64'(32'hFFFF_FFFF));
   endtask
 
   task automatic test_register_map();
@@ -976,6 +1112,8 @@ module tb_cfg;
       "isolation": test_isolation();
       "first_cycle": test_first_cycle();
       "simultaneous_errors": test_simultaneous_errors();
+      "one_source_errors": test_one_source_errors();
+      "count_saturation": test_count_saturation();
       "register_map": test_register_map();
       default: $fatal(1, "unknown test %s", name);
     endcase
