@@ -454,8 +454,7 @@ module sfx_bridge
       .ot_dat_out        (ot_fp_dat.dst),
       .it_dat_out        (it_fp_dat.dst),
       .xs_dat_out        (xs_fp_dat.dst),
-      .err_request       (err_fp[0]),
-      .err               (err_fp[1])
+      .err               (err_fp)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,7 +1,9 @@
 // Fabric port: ingress queues and credits, egress arbitration and credit counters.
 module sfx_fabric_port
   import sfx_pkg::*;
-(
+#(
+    localparam int ERR_EVENTS = 2  // request decode, dropped data beat
+) (
     input logic clk,
     input logic rst_n,
     sfx_cfg_if.user cfg,
@@ -55,8 +57,7 @@ module sfx_fabric_port
     sfx_stream_if.dst it_dat_out,
     sfx_stream_if.dst xs_dat_out,
 
-    output err_event_t err_request,  // unmapped address or unknown requester
-    output err_event_t err  // data beat dropped
+    output err_event_t err[ERR_EVENTS]
 );
 
   localparam int SNP_CREDITS = XSNP_ENTRIES;
@@ -401,29 +402,31 @@ module sfx_fabric_port
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
   // ---------------------------------------------------------------------------
-  // The request decode and the data ingress can each fail once a cycle, so
-  // each has its own event port and nothing is held back or lost.
+  // The request decode and the data ingress can each fail once a cycle. An
+  // unmapped address and an unknown requester never meet in one request.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_request <= '0;
-      err         <= '0;
-    end else begin
-      err_request        <= '0;
-      err_request.source <= SRC_FABRIC_PORT;
-      err_request.addr   <= request_addr;
-      err                <= '0;
-      err.source         <= SRC_FABRIC_PORT;
-      err.addr           <= dat_head.addr;
-      if (unmapped_valid) begin
-        err_request.valid <= 1'b1;
-        err_request.code  <= ERR_UNMAPPED;
-      end else if (stray_valid) begin
-        err_request.valid <= 1'b1;
-        err_request.code  <= ERR_NO_ENTRY;
+      for (int e = 0; e < ERR_EVENTS; e++) begin
+        err[e] <= '0;
       end
+    end else begin
+      err[0]        <= '0;
+      err[0].source <= SRC_FABRIC_PORT;
+      err[0].addr   <= request_addr;
+      if (unmapped_valid) begin
+        err[0].valid <= 1'b1;
+        err[0].code  <= ERR_UNMAPPED;
+      end else if (stray_valid) begin
+        err[0].valid <= 1'b1;
+        err[0].code  <= ERR_NO_ENTRY;
+      end
+
+      err[1]        <= '0;
+      err[1].source <= SRC_FABRIC_PORT;
+      err[1].addr   <= dat_head.addr;
       if (dat_drop) begin
-        err.valid <= 1'b1;
-        err.code  <= ERR_NO_ENTRY;
+        err[1].valid <= 1'b1;
+        err[1].code  <= ERR_NO_ENTRY;
       end
     end
   end

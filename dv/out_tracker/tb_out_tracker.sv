@@ -85,7 +85,7 @@ module tb_out_tracker;
   logic [GROUPS-1:0] group_req;
   logic [GROUPS-1:0] group_clk;
   logic [GROUPS-1:0] group_force;
-  err_event_t err_fp;
+  err_event_t err_fp[2];  // request decode, dropped data beat
   err_event_t err_ot[5];  // one per error condition of the tracker
 
   sfx_cfg_if cfg (
@@ -704,10 +704,13 @@ module tb_out_tracker;
         end
       end
     end
-    if (err_fp.valid && err_fp.code == ERR_NO_ENTRY && units_mode) begin
+    if (err_fp[1].valid && err_fp[1].code == ERR_NO_ENTRY && units_mode) begin
       no_entry_events++;
-    end else if (err_fp.valid && !(err_fp.code == ERR_UNMAPPED && p_unmapped > 0)) begin
-      fail($sformatf("unexpected port error event %s", err_fp.code.name()));
+    end else if (err_fp[1].valid) begin
+      fail($sformatf("unexpected port error event %s", err_fp[1].code.name()));
+    end
+    if (err_fp[0].valid && !(err_fp[0].code == ERR_UNMAPPED && p_unmapped > 0)) begin
+      fail($sformatf("unexpected port request error event %s", err_fp[0].code.name()));
     end
 
     // STATISTICS
