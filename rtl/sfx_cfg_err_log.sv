@@ -124,10 +124,10 @@ module sfx_cfg_err_log
   endfunction
 
   assign total_events = count_ones(counted & ~crc_event);
-  assign crc_events   = count_ones(crc_event);
+  assign crc_events = count_ones(crc_event);
 
   assign total_sum = {1'b0, total_count} + (COUNT_W + 1)'(total_events);
-  assign crc_sum   = {1'b0, crc_count} + (COUNT_W + 1)'(crc_events);
+  assign crc_sum = {1'b0, crc_count} + (COUNT_W + 1)'(crc_events);
 
   // Both counters saturate instead of wrapping.
   always_ff @(posedge clk) begin

@@ -5,7 +5,7 @@ module sfx_export_snoop
 #(
     parameter  int SOCKETS    = 2,
     localparam int LINKS      = SOCKETS - 1,
-    localparam int ERR_EVENTS = 5            // one per error condition
+    localparam int ERR_EVENTS = 5             // one per error condition
 ) (
     input logic clk,
     input logic rst_n,

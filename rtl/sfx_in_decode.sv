@@ -52,7 +52,7 @@ module sfx_in_decode
     input  logic       alloc_valid,
     input  logic       alloc_not_home,
     input  line_addr_t alloc_addr,
-    output err_event_t err        [ERR_EVENTS]
+    output err_event_t err           [ERR_EVENTS]
 );
 
   // selected entries are read field by field, so some bits stay unused

@@ -5,7 +5,7 @@ module sfx_in_tracker
 #(
     parameter  int SOCKETS    = 2,
     localparam int LINKS      = SOCKETS - 1,
-    localparam int ERR_EVENTS = 6            // one per error condition of the decode
+    localparam int ERR_EVENTS = 6             // one per error condition of the decode
 ) (
     input logic clk,
     input logic rst_n,

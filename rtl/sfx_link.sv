@@ -4,7 +4,7 @@ module sfx_link
 #(
     parameter  int LINK       = 0,
     parameter  int SOCKETS    = 2,
-    localparam int ERR_EVENTS = 3  // one per error condition
+    localparam int ERR_EVENTS = 3   // one per error condition
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,7 +62,7 @@ module sfx_link
 
     output logic       fatal,
     output logic       busy,
-    output err_event_t err        [ERR_EVENTS]
+    output err_event_t err  [ERR_EVENTS]
 );
 
   localparam err_source_e SOURCE = err_source_e'(int'(SRC_LINK0) + LINK);
@@ -170,10 +170,10 @@ module sfx_link
   // ERRORS
   // ---------------------------------------------------------------------------
   // A CRC error in the cycle of a fatal error is still counted.
-  logic [ERR_EVENTS-1:0] err_event;
-  err_code_e             err_code  [ERR_EVENTS];
+  logic      [ERR_EVENTS-1:0] err_event;
+  err_code_e                  err_code  [ERR_EVENTS];
 
-  assign err_event = {crc_error, link_down && !fatal, replay_limit_hit && !fatal};
+  assign err_event   = {crc_error, link_down && !fatal, replay_limit_hit && !fatal};
   assign err_code[0] = ERR_REPLAY_LIMIT;
   assign err_code[1] = ERR_LINK_DOWN;
   assign err_code[2] = ERR_CRC;

@@ -570,7 +570,7 @@ module sfx_sharer_filter
   logic       [ERR_EVENTS-1:0] err_event;
   line_addr_t                  err_addr  [ERR_EVENTS];
 
-  assign err_event = {move_go && !move_ok, check_valid_q && !check_ok, s2_drop};
+  assign err_event   = {move_go && !move_ok, check_valid_q && !check_ok, s2_drop};
   assign err_addr[0] = {s2_tag, s2_set};
   assign err_addr[1] = {check_tag_q, check_set_q};
   assign err_addr[2] = move_addr;

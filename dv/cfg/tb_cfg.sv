@@ -797,8 +797,9 @@ module tb_cfg;
     code = slot_code(slot);
     if (slot == SLOT_FP_REQUEST && $urandom_range(1) != 0) code = ERR_NO_ENTRY;
     // a link event carries no line address
-    return make_event(code, slot_source(slot), slot >= SLOT_LINK0 ? '0 :
-                      line_addr_t'({$urandom(), $urandom()}));
+    return make_event(
+        code, slot_source(slot), slot >= SLOT_LINK0 ? '0 : line_addr_t'({$urandom(), $urandom()})
+    );
   endfunction
 
   function automatic err_event_t table_event(int slot, line_addr_t addr);
@@ -893,11 +894,11 @@ module tb_cfg;
       apb_write(ERR_STATUS, 32'hFFFF_FFFF);
       model_clear_all();
       count_before = model_count;
-      crc_before = model_crc;
+      crc_before   = model_crc;
       clear_events(cycle_events);
       for (int e = 0; e < slots[u]; e++) begin
-        cycle_events[first_slot[u]+e] = table_event(first_slot[u] + e, line_addr_t'({$urandom(),
-                                                                                    $urandom()}));
+        cycle_events[first_slot[u]+e] =
+            table_event(first_slot[u] + e, line_addr_t'({$urandom(), $urandom()}));
       end
       drive_cycle(cycle_events);
       repeat (3) @(negedge clk);
@@ -909,8 +910,8 @@ module tb_cfg;
       check($sformatf("source %0d: sticky bits from the table", u), 64'(model_status),
             64'(table_bits[u]));
       apb_read(ERR_FIRST, first);
-      check($sformatf("source %0d: ERR_FIRST source", u), 64'(first[11:8]),
-            64'(slot_source(first_slot[u])));
+      check($sformatf("source %0d: ERR_FIRST source", u), 64'(first[11:8]), 64'(slot_source(
+            first_slot[u])));
     end
 
     // one source over two cycles, then a lower source that comes too late
@@ -921,7 +922,7 @@ module tb_cfg;
     cycle_events[SLOT_IT+4] = table_event(SLOT_IT + 4, line_addr_t'({$urandom(), $urandom()}));
     drive_cycle(cycle_events);
     clear_events(cycle_events);
-    cycle_events[SLOT_IT] = table_event(SLOT_IT, line_addr_t'({$urandom(), $urandom()}));
+    cycle_events[SLOT_IT]   = table_event(SLOT_IT, line_addr_t'({$urandom(), $urandom()}));
     cycle_events[SLOT_IT+2] = table_event(SLOT_IT + 2, line_addr_t'({$urandom(), $urandom()}));
     cycle_events[SLOT_IT+5] = table_event(SLOT_IT + 5, line_addr_t'({$urandom(), $urandom()}));
     drive_cycle(cycle_events);

@@ -33,7 +33,7 @@ module tb_filter;
   logic                         ready;
   logic       [FILTER_WAYS-1:0] way_empty;
   logic       [FILTER_WAYS-1:0] way_retain;
-  err_event_t                   err       [3];  // one per error condition
+  err_event_t                   err        [3];  // one per error condition
 
   sfx_sharer_filter u_dut (
       .clk       (clk),

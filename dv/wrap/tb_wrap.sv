@@ -184,9 +184,6 @@ module tb_wrap;
   int unsigned              ot_expected        [GROUPS];
   int unsigned              it_expected        [GROUPS];
   int unsigned              pm_errors = 0;
-  sfx_pkg::pm_state_e       link_pm            [1];
-
-  initial link_pm[0] = sfx_pkg::PM_ACTIVE;
 
   sfx_cfg_if pm_cfg (
       .clk  (clk),
@@ -194,6 +191,10 @@ module tb_wrap;
   );
 
   assign pm_cfg.group_force_on = force_on;
+
+  sfx_pkg::pm_state_e link_pm[1];
+
+  initial link_pm[0] = sfx_pkg::PM_ACTIVE;
 
   sfx_power_mgr u_power_mgr (
       .clk          (clk),

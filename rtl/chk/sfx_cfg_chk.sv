@@ -10,26 +10,26 @@ module sfx_cfg_chk
     parameter int FILTER_EVENTS = 1,
     parameter int LINK_EVENTS   = 1
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       apb_psel,
-    input logic       apb_penable,
-    input logic       apb_pready,
-    input logic       apb_pslverr,
-    input logic       irq,
-    input logic       isolated,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   apb_psel,
+    input logic                   apb_penable,
+    input logic                   apb_pready,
+    input logic                   apb_pslverr,
+    input logic                   irq,
+    input logic                   isolated,
     input logic       [LINKS-1:0] link_up,
     input logic       [LINKS-1:0] link_fatal,
-    input pm_state_e              link_pm        [LINKS],
+    input pm_state_e              link_pm        [            LINKS],
     input logic       [LINKS-1:0] link_slot,
     input logic       [LINKS-1:0] link_data_first,
     input logic       [LINKS-1:0] link_replayed,
-    input err_event_t err_fp     [        FP_EVENTS],
-    input err_event_t err_ot     [        OT_EVENTS],
-    input err_event_t err_it     [        IT_EVENTS],
-    input err_event_t err_xs     [        XS_EVENTS],
-    input err_event_t err_filter [    FILTER_EVENTS],
-    input err_event_t err_link   [LINKS*LINK_EVENTS]
+    input err_event_t             err_fp         [        FP_EVENTS],
+    input err_event_t             err_ot         [        OT_EVENTS],
+    input err_event_t             err_it         [        IT_EVENTS],
+    input err_event_t             err_xs         [        XS_EVENTS],
+    input err_event_t             err_filter     [    FILTER_EVENTS],
+    input err_event_t             err_link       [LINKS*LINK_EVENTS]
 );
 
   // APB
@@ -87,16 +87,18 @@ module sfx_cfg_chk
   else $error("sfx_cfg_chk: link counter strobe during reset");
 
   a_strobes_quiet_first_cycle :
-  assert property (@(posedge clk) rst_n && !$past(rst_n) |->
-                   (link_slot | link_data_first | link_replayed) == '0)
+  assert property (@(posedge clk) rst_n && !$past(
+      rst_n
+  ) |-> (link_slot | link_data_first | link_replayed) == '0)
   else $error("sfx_cfg_chk: link counter strobe in the first cycle after reset");
 
   for (genvar l = 0; l < LINKS; l++) begin : g_strobe
     // A slot counts only on a link that was up, not fatal and not isolated
     // when its flit was chosen, and only while the link is active.
     a_slot_usable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     link_slot[l] |-> $past(link_up[l] && !link_fatal[l] && !isolated))
+    assert property (@(posedge clk) disable iff (!rst_n) link_slot[l] |-> $past(
+        link_up[l] && !link_fatal[l] && !isolated
+    ))
     else $error("sfx_cfg_chk: slot counted on link %0d while it was not usable", l);
 
     a_slot_active :
