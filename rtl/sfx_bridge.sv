@@ -305,11 +305,11 @@ module sfx_bridge
 
   // error events, one element per event a unit can report in a cycle
   localparam int FP_ERR_EVENTS = 2;  // request decode, dropped data beat
-  localparam int OT_ERR_EVENTS = 1;
-  localparam int IT_ERR_EVENTS = 1;
-  localparam int XS_ERR_EVENTS = 1;
-  localparam int FILTER_ERR_EVENTS = 1;
-  localparam int LINK_ERR_EVENTS = 1;
+  localparam int OT_ERR_EVENTS = 5;
+  localparam int IT_ERR_EVENTS = 6;
+  localparam int XS_ERR_EVENTS = 5;
+  localparam int FILTER_ERR_EVENTS = 3;
+  localparam int LINK_ERR_EVENTS = 3;
   err_event_t err_fp[FP_ERR_EVENTS];
   err_event_t err_ot[OT_ERR_EVENTS];
   err_event_t err_it[IT_ERR_EVENTS];
@@ -318,9 +318,9 @@ module sfx_bridge
   err_event_t err_link[LINKS*LINK_ERR_EVENTS];
 
   // link counter strobes
-  logic [LINKS-1:0] link_data_first;
-  logic [LINKS-1:0] link_slot;
-  logic [LINKS-1:0] link_replayed;
+  logic [LINKS-1:0] link_data_first;  // data flit sent for the first time
+  logic [LINKS-1:0] link_slot;  // flit slot while up and active
+  logic [LINKS-1:0] link_replayed;  // flit resent
 
   // link switch to link pairs, one element per link
   logic [LINKS-1:0] lk_tx_req_valid;
@@ -348,13 +348,6 @@ module sfx_bridge
   logic [LINKS-1:0] lk_req_credit_return;
   logic [LINKS-1:0] lk_snp_credit_return;
   logic [LINKS-1:0] lk_busy;  // entries, credits or replay flits outstanding
-  // Per-cycle events for LINK_SLOTS, LINK_DATA_FIRST and LINK_REPLAYED, which
-  // the configuration registers do not count yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LINKS-1:0] lk_count_slot;
-  logic [LINKS-1:0] lk_count_data_first;
-  logic [LINKS-1:0] lk_count_replayed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // link power
   localparam int PM_UNITS = 6;  // unit streams into the link switch
@@ -367,7 +360,6 @@ module sfx_bridge
   logic [31:0] pm_standby_cycles[LINKS];
   logic [31:0] pm_group_on_cycles;
   logic [31:0] pm_cycles;
-  flit_trailer_t pm_tx_trailer[LINKS];
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION
@@ -462,8 +454,7 @@ module sfx_bridge
       .ot_dat_out        (ot_fp_dat.dst),
       .it_dat_out        (it_fp_dat.dst),
       .xs_dat_out        (xs_fp_dat.dst),
-      .err_request       (err_fp[0]),
-      .err               (err_fp[1])
+      .err               (err_fp)
   );
 
   // ---------------------------------------------------------------------------
@@ -489,7 +480,7 @@ module sfx_bridge
       .link_rsp_in(ls_ot_rsp.dst),
       .link_dat_in(ls_ot_dat.dst),
       .search     (ot_search.responder),
-      .err        (err_ot[0])
+      .err        (err_ot)
   );
 
   // ---------------------------------------------------------------------------
@@ -524,7 +515,7 @@ module sfx_bridge
       .ot_search        (ot_search.requester),
       .self_snoop_done  (xs_it_done.dst),
       .self_snoop_data  (it_xs_data.src),
-      .err              (err_it[0])
+      .err              (err_it)
   );
 
   // ---------------------------------------------------------------------------
@@ -550,7 +541,7 @@ module sfx_bridge
       .search         (xs_search.responder),
       .self_snoop_done(xs_it_done.src),
       .self_snoop_data(it_xs_data.dst),
-      .err            (err_xs[0])
+      .err            (err_xs)
   );
 
   // ---------------------------------------------------------------------------
@@ -565,7 +556,7 @@ module sfx_bridge
       .ready     (filter_ready),
       .way_empty (filter_way_empty),
       .way_retain(filter_way_retain_int),
-      .err       (err_filter[0])
+      .err       (err_filter)
   );
 
   // ---------------------------------------------------------------------------
@@ -620,6 +611,8 @@ module sfx_bridge
   );
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link
+    err_event_t err[LINK_ERR_EVENTS];
+
     sfx_link #(
         .LINK   (l),
         .SOCKETS(SOCKETS)
@@ -663,15 +656,17 @@ module sfx_bridge
         .phy_pm_req       (phy_pm_req[l]),
         .phy_pm_ack       (phy_pm_ack[l]),
         .phy_wake         (phy_wake[l]),
-        .count_slot       (lk_count_slot[l]),
-        .count_data_first (lk_count_data_first[l]),
-        .count_replayed   (lk_count_replayed[l]),
+        .count_slot       (link_slot[l]),
+        .count_data_first (link_data_first[l]),
+        .count_replayed   (link_replayed[l]),
         .fatal            (link_fatal[l]),
         .busy             (lk_busy[l]),
-        .err              (err_link[l*LINK_ERR_EVENTS])
+        .err              (err)
     );
 
-    assign pm_tx_trailer[l] = phy_tx_flit[l].trailer;
+    for (genvar e = 0; e < LINK_ERR_EVENTS; e++) begin : g_err
+      assign err_link[l*LINK_ERR_EVENTS+e] = err[e];
+    end
   end
 
   assign link_usable = phy_link_up & ~link_fatal & {LINKS{~cfg.isolated}};
@@ -712,12 +707,6 @@ module sfx_bridge
       .switch_valid   (pm_switch_valid),
       .switch_socket  (pm_switch_socket),
       .link_pm        (pm_link_state),
-      .link_usable    (link_usable),
-      .tx_valid       (phy_tx_valid),
-      .tx_trailer     (pm_tx_trailer),
-      .data_first     (link_data_first),
-      .slot           (link_slot),
-      .replayed       (link_replayed),
       .link_hold      (pm_link_hold),
       .link_wake      (pm_link_wake),
       .sleep_cycles   (pm_sleep_cycles),
