@@ -1464,7 +1464,9 @@ Notes on the fields:
 * The counters count from reset and wrap at 2^32. LINK_DATA_FIRST counts
   sequenced data flits that carry the next unused sequence number, and
   LINK_REPLAYED counts sequenced flits of any kind sent again. A slot counts in
-  LINK_SLOTS while the link is up, not fatal, not isolated and in PM_ACTIVE.
+  LINK_SLOTS when the link hands a flit to the PHY, which it does in every slot
+  while the link is up, not fatal, not isolated and the PHY is in PM_ACTIVE.
+  The exit cycles before ``phy_pm_ack`` do not count.
   The duo build has only link 0, so its link 1 and link 2 blocks (0x220 to
   0x250) are unmapped.
 * ERR_CRC sets its sticky bit and counts in ``CRC_COUNT`` only. It is neither
