@@ -84,7 +84,7 @@ port              dir  width  description
 ``clk``           in   1      bridge, APB and PHY parallel interface clock, 600 MHz target
 ``rst_n``         in   1      synchronous reset, active low
 ``rst_platform``  in   1      reset qualifier, sampled while ``rst_n`` is low: 1 platform reset, 0 reset of the bridge alone
-``socket_id``     in   2      socket number strap, stable while the bridge is out of reset
+``socket_id``     in   2      socket number strap, stable from the last cycle of reset on
 ================  ===  =====  =========================================================
 
 The value of ``rst_platform`` in the last cycle with ``rst_n`` low decides the

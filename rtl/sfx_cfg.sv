@@ -154,6 +154,7 @@ module sfx_cfg
   logic pslverr_q;
   logic [31:0] prdata_q;
 
+  socket_t socket_q;  // strap, sampled every cycle
   logic pm_enable_q;
   logic [GROUPS-1:0] group_force_on_q;
   logic [15:0] rotate_quantum_q;
@@ -241,7 +242,7 @@ module sfx_cfg
         read_data[23:16] = 8'(IN_ENTRIES);
         read_data[31:24] = 8'(FILTER_WAYS);
       end
-      REG_SOCKET: read_data[SOCKET_W-1:0] = socket_id;
+      REG_SOCKET: read_data[SOCKET_W-1:0] = socket_q;
       REG_STATUS: begin
         read_data[STATUS_FILTER_READY] = filter_ready;
         read_data[STATUS_ISOLATED] = isolated_q;
@@ -485,7 +486,14 @@ module sfx_cfg
   // ---------------------------------------------------------------------------
   // FIELDS TO THE UNITS
   // ---------------------------------------------------------------------------
-  assign cfg.socket_id = socket_id;
+  // The strap is sampled into a flop so that no path starts at the port. It is
+  // loaded every cycle, which is safe because the strap is stable from the last
+  // reset cycle on.
+  always_ff @(posedge clk) begin
+    socket_q <= socket_id;
+  end
+
+  assign cfg.socket_id = socket_q;
   assign cfg.rotate_quantum = rotate_quantum_q;
   assign cfg.replay_limit = replay_limit_q;
   assign cfg.bi_pack_timeout = bi_pack_timeout_q;
