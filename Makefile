@@ -3,28 +3,37 @@ SHELL := /bin/bash
 
 TOP := sfx_duo
 FILE_LIST := rtl/sfx_duo.f
+# Every shipped build, linted and elaborated from rtl/<top>.f.
+BUILD_TOPS := sfx_duo sfx_quad
 MACRO_LIST := rtl/sfx_macros.f
 VLT := rtl/lint/verilator.vlt
 ELAB_OUT := build/elab
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab test mutants formal model size synth pnr
+.PHONY: all lint elab $(BUILD_TOPS:%=lint-%) $(BUILD_TOPS:%=elab-%) test mutants formal model size synth pnr
 
 all: lint elab test
 
 # Verilator needs the macro models to resolve the RAM wrappers. Every warning
 # fails unless rtl/lint/verilator.vlt waives it.
-lint:
-	verilator --lint-only -Wall $(VLT) -f $(MACRO_LIST) -f $(FILE_LIST) --top-module $(TOP)
-	slang -Werror -f $(MACRO_LIST) -f $(FILE_LIST) --top $(TOP)
+lint: $(BUILD_TOPS:%=lint-%)
+
+$(BUILD_TOPS:%=lint-%): lint-%:
+	verilator --lint-only -Wall $(VLT) -f $(MACRO_LIST) -f rtl/$*.f --top-module $*
+	slang -Werror -f $(MACRO_LIST) -f rtl/$*.f --top $*
 
 # The macros and the ICG cell come in as blackboxes from the platform's Liberty files.
-elab:
-	rm -rf $(ELAB_OUT)
-	mkdir -p $(ELAB_OUT)
-	ELAB_FILE_LIST=$(FILE_LIST) ELAB_TOP=$(TOP) ELAB_OUT=$(ELAB_OUT) \
-		yosys -q -l $(ELAB_OUT)/yosys.log -c syn/elab.tcl
-	python3 syn/check_elab.py $(ELAB_OUT)
+# The duo build keeps build/elab, and every other build gets its own folder.
+elab: $(BUILD_TOPS:%=elab-%)
+
+elab_out = $(if $(filter $(TOP),$(1)),$(ELAB_OUT),$(ELAB_OUT)_$(1:sfx_%=%))
+
+$(BUILD_TOPS:%=elab-%): elab-%:
+	rm -rf $(call elab_out,$*)
+	mkdir -p $(call elab_out,$*)
+	ELAB_FILE_LIST=rtl/$*.f ELAB_TOP=$* ELAB_OUT=$(call elab_out,$*) \
+		yosys -q -l $(call elab_out,$*)/yosys.log -c syn/elab.tcl
+	python3 syn/check_elab.py $(call elab_out,$*)
 
 test:
 	python3 dv/run_tests.py -j $(JOBS)

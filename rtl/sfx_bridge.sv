@@ -63,6 +63,9 @@ module sfx_bridge
     output logic [FILTER_WAYS-1:0] filter_way_retain
 );
 
+  // Above two sockets a flit crosses the PHY as two beats.
+  localparam int SLOT_CYCLES = (SOCKETS > 2) ? 2 : 1;
+
   // ---------------------------------------------------------------------------
   // INTERFACES
   // ---------------------------------------------------------------------------
@@ -621,8 +624,9 @@ module sfx_bridge
 
   for (genvar l = 0; l < LINKS; l++) begin : g_link
     sfx_link #(
-        .LINK   (l),
-        .SOCKETS(SOCKETS)
+        .LINK       (l),
+        .SOCKETS    (SOCKETS),
+        .SLOT_CYCLES(SLOT_CYCLES)
     ) u_link (
         .clk              (clk),
         .rst_n            (rst_n),

@@ -2,8 +2,9 @@
 module sfx_link
   import sfx_pkg::*;
 #(
-    parameter int LINK    = 0,
-    parameter int SOCKETS = 2
+    parameter int LINK        = 0,
+    parameter int SOCKETS     = 2,
+    parameter int SLOT_CYCLES = 1   // cycles per flit slot: 1 duo, 2 quad
 ) (
     input logic clk,
     input logic rst_n,
@@ -193,7 +194,8 @@ module sfx_link
   // TRANSMITTER AND RECEIVER
   // ---------------------------------------------------------------------------
   sfx_link_tx #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS    (SOCKETS),
+      .SLOT_CYCLES(SLOT_CYCLES)
   ) u_tx (
       .clk              (clk),
       .rst_n            (rst_n),

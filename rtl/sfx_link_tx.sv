@@ -4,6 +4,7 @@ module sfx_link_tx
   import sfx_link_tx_pkg::*;
 #(
     parameter int SOCKETS = 2,
+    parameter int SLOT_CYCLES = 1,  // cycles per flit slot, 1 or 2
     parameter int ACK_TIMEOUT = 2 * (2 * PHY_LATENCY_MAX + 8)  // cycles
 ) (
     input logic       clk,
@@ -55,6 +56,7 @@ module sfx_link_tx
   // ---------------------------------------------------------------------------
   sfx_link_tx_if tx ();
 
+  logic slot;  // a flit may be chosen this cycle
   logic beat1_due;
   logic control_turn;  // a control flit waited through the last line
   logic credit_ok;
@@ -131,6 +133,7 @@ module sfx_link_tx
       .clk             (clk),
       .rst_n           (rst_n),
       .enable          (enable),
+      .slot            (slot),
       .replay_limit_hit(replay_limit_hit),
       .ack             (ctl.ack),
       .pm_ctl          (pm_ctl),
@@ -141,6 +144,30 @@ module sfx_link_tx
       .sent_data_first (sent_data_first),
       .sent_replayed   (sent_replayed)
   );
+
+  // ---------------------------------------------------------------------------
+  // FLIT SLOTS
+  // ---------------------------------------------------------------------------
+  // With two-cycle slots the PHY adapter sends each flit as two beats, so a
+  // choice is followed by one cycle without one. The phase restarts whenever
+  // the transmitter is disabled.
+  if (SLOT_CYCLES == 1) begin : g_slot_every_cycle
+    assign slot = 1'b1;
+  end else if (SLOT_CYCLES == 2) begin : g_slot_two_cycles
+    logic slot_gap;  // the last cycle was a flit slot
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_gap <= 1'b0;
+      end else begin
+        slot_gap <= enable && !slot_gap;
+      end
+    end
+
+    assign slot = !slot_gap;
+  end else begin : g_bad_slot_cycles
+    $error("sfx_link_tx: SLOT_CYCLES must be 1 or 2");
+  end
 
   // ---------------------------------------------------------------------------
   // FLIT CHOICE
@@ -158,7 +185,7 @@ module sfx_link_tx
     send_ctrl = 1'b0;
     send_credit = 1'b0;
     replay_limit_hit = 1'b0;
-    if (enable) begin
+    if (enable && slot) begin
       if (beat1_due) begin
         send_beat1 = 1'b1;
       end else if (tx.replay_active) begin
@@ -217,7 +244,9 @@ module sfx_link_tx
       beat1_due    <= 1'b0;
       control_turn <= 1'b0;
     end else begin
-      beat1_due <= send_data;
+      if (slot) begin
+        beat1_due <= send_data;
+      end
 
       if (send_data && tx.ctrl_ready) begin
         control_turn <= 1'b1;

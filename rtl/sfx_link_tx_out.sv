@@ -6,6 +6,7 @@ module sfx_link_tx_out
     input logic clk,
     input logic rst_n,
     input logic enable,
+    input logic slot,  // a flit may be chosen this cycle
     input logic replay_limit_hit,
 
     // TRAILER AND LINK FLIT FIELDS
@@ -49,7 +50,7 @@ module sfx_link_tx_out
       stage_kind    <= FLIT_IDLE;
       stage_seq     <= '0;
     end else begin
-      stage_valid   <= enable && !replay_limit_hit;
+      stage_valid   <= enable && slot && !replay_limit_hit;
       stage_replay  <= tx.send_replay;
       stage_request <= tx.send_link && tx.link_replay;
       stage_seq     <= tx.send_replay ? tx.replay_ptr : tx.next_seq;

@@ -1,0 +1,75 @@
+// PHY beat adapter: one 304-bit flit as two 152-bit beats on consecutive cycles.
+module sfx_phy_beat
+  import sfx_pkg::*;
+#(
+    localparam int LANES = FLIT_W / 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic phy_link_up,
+
+    // FLIT SIDE, AT MOST ONE FLIT EVERY TWO CYCLES
+    input  logic  tx_valid,
+    input  flit_t tx_flit,
+    output logic  rx_valid,
+    output flit_t rx_flit,
+
+    // BEAT SIDE
+    output logic              phy_tx_valid,
+    output logic [LANES-1:0] phy_tx_data,
+    input  logic              phy_rx_valid,
+    input  logic [LANES-1:0] phy_rx_data
+);
+
+  // ---------------------------------------------------------------------------
+  // TRANSMIT
+  // ---------------------------------------------------------------------------
+  // Beat 0 leaves with the flit, straight from the transmitter's output
+  // register, and beat 1 follows from here in the next cycle.
+  logic tx_second;  // beat 1 goes out this cycle
+  logic [LANES-1:0] tx_upper;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_second <= 1'b0;
+    end else begin
+      tx_second <= tx_valid && phy_link_up;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_valid) begin
+      tx_upper <= tx_flit[FLIT_W-1:LANES];
+    end
+  end
+
+  assign phy_tx_valid = phy_link_up && (tx_valid || tx_second);
+  assign phy_tx_data  = tx_second ? tx_upper : tx_flit[LANES-1:0];
+
+  // ---------------------------------------------------------------------------
+  // RECEIVE
+  // ---------------------------------------------------------------------------
+  // Framing restarts while the link is down, so the first valid beat after
+  // phy_link_up rises is beat 0. The receiver registers its input, so the
+  // flit is assembled here without a register of its own.
+  logic rx_second;  // the next valid beat is beat 1
+  logic [LANES-1:0] rx_lower;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_link_up) begin
+      rx_second <= 1'b0;
+    end else if (phy_rx_valid) begin
+      rx_second <= !rx_second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phy_rx_valid && !rx_second) begin
+      rx_lower <= phy_rx_data;
+    end
+  end
+
+  assign rx_valid = phy_link_up && phy_rx_valid && rx_second;
+  assign rx_flit  = flit_t'({phy_rx_data, rx_lower});
+
+endmodule
