@@ -655,7 +655,7 @@ VC   initial credits        stands for                                    return
 ===  =====================  ============================================  ==============================================
 REQ  64 duo, 21 quad        inbound entries (``link_req_credits``)        an inbound entry frees, and never before the filter's reset sweep ends
 SNP  32 duo, 10 quad        remote snoop entries (``link_snp_credits``)   a remote snoop entry frees
-RSP  64                     RSP receive queue slots                       the message leaves the RSP receive queue
+RSP  64                     RSP receive queue slots                       the message reaches its unit
 DAT  64                     data flits                                    the flit is written into its tracker buffer
 ===  =====================  ============================================  ==============================================
 
@@ -664,6 +664,11 @@ SNP receive queues are as deep as their credits. RSP consumers and the tracker
 buffer write ports never block, because link data has priority at the buffer
 write port and every buffer was reserved by the request. So responses always
 sink, and snoops never wait behind requests.
+
+In quad, each unit takes one RSP and one DAT message a cycle from the three
+links, served in rotating order. A message that must wait stays in a hold queue
+of its link, one per class and as deep as the class's credits, and its credit
+returns when it reaches the unit.
 
 Credit returns ride only in sequenced flits, as one ``{credit_vc,
 credit_count}`` per flit of up to 7 credits of one VC. When credits are owed and

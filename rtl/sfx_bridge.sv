@@ -346,8 +346,10 @@ module sfx_bridge
   logic [LINKS-1:0] lk_rx_snp_ready;
   logic [LINKS-1:0] lk_rx_rsp_valid;
   link_msg_t lk_rx_rsp[LINKS];
+  logic [LINKS-1:0] lk_rx_rsp_ready;
   logic [LINKS-1:0] lk_rx_dat_valid;
   link_dat_t lk_rx_dat[LINKS];
+  logic [LINKS-1:0] lk_rx_dat_ready;
   logic [LINKS-1:0] lk_req_credit_return;
   logic [LINKS-1:0] lk_snp_credit_return;
   logic [LINKS-1:0] lk_busy;  // entries, credits or replay flits outstanding
@@ -616,8 +618,10 @@ module sfx_bridge
       .rx_snp_ready          (lk_rx_snp_ready),
       .rx_rsp_valid          (lk_rx_rsp_valid),
       .rx_rsp                (lk_rx_rsp),
+      .rx_rsp_ready          (lk_rx_rsp_ready),
       .rx_dat_valid          (lk_rx_dat_valid),
       .rx_dat                (lk_rx_dat),
+      .rx_dat_ready          (lk_rx_dat_ready),
       .link_req_credit_return(lk_req_credit_return),
       .link_snp_credit_return(lk_snp_credit_return)
   );
@@ -626,7 +630,8 @@ module sfx_bridge
     sfx_link #(
         .LINK       (l),
         .SOCKETS    (SOCKETS),
-        .SLOT_CYCLES(SLOT_CYCLES)
+        .SLOT_CYCLES(SLOT_CYCLES),
+        .RX_HOLD    (LINKS > 1)
     ) u_link (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -652,8 +657,10 @@ module sfx_bridge
         .rx_snp_ready     (lk_rx_snp_ready[l]),
         .rx_rsp_valid     (lk_rx_rsp_valid[l]),
         .rx_rsp           (lk_rx_rsp[l]),
+        .rx_rsp_ready     (lk_rx_rsp_ready[l]),
         .rx_dat_valid     (lk_rx_dat_valid[l]),
         .rx_dat           (lk_rx_dat[l]),
+        .rx_dat_ready     (lk_rx_dat_ready[l]),
         .req_credit_return(lk_req_credit_return[l]),
         .snp_credit_return(lk_snp_credit_return[l]),
         .pm_hold          (pm_link_hold[l]),

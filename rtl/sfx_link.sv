@@ -4,7 +4,8 @@ module sfx_link
 #(
     parameter int LINK        = 0,
     parameter int SOCKETS     = 2,
-    parameter int SLOT_CYCLES = 1   // cycles per flit slot: 1 duo, 2 quad
+    parameter int SLOT_CYCLES = 1,  // cycles per flit slot: 1 duo, 2 quad
+    parameter bit RX_HOLD     = 0   // RSP and DAT wait for the switch, for several links
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,8 +35,10 @@ module sfx_link
     input  logic      rx_snp_ready,
     output logic      rx_rsp_valid,
     output link_msg_t rx_rsp,
+    input  logic      rx_rsp_ready = 1'b1,
     output logic      rx_dat_valid,
     output link_dat_t rx_dat,
+    input  logic      rx_dat_ready = 1'b1,
 
     input logic req_credit_return,
     input logic snp_credit_return,
@@ -81,7 +84,8 @@ module sfx_link
     PM_ST_WAKE       // PHY asked for active, waiting for its acknowledgement
   } pm_fsm_e;
 
-  sfx_link_ctl_if ctl ();
+  sfx_link_ctl_if ctl ();  // transmitter side
+  sfx_link_ctl_if rx_ctl ();  // receiver side
 
   logic enable;
   logic link_was_up;
@@ -90,6 +94,12 @@ module sfx_link
   logic crc_error;
   logic tx_busy;
   logic rx_busy;
+  logic hold_busy;
+
+  logic core_rsp_valid;
+  link_msg_t core_rsp;
+  logic core_dat_valid;
+  link_dat_t core_dat;
 
   logic tx_enable;
   logic tx_valid;
@@ -246,11 +256,11 @@ module sfx_link
       .rx_snp_valid(rx_snp_valid),
       .rx_snp      (rx_snp),
       .rx_snp_ready(rx_snp_ready),
-      .rx_rsp_valid(rx_rsp_valid),
-      .rx_rsp      (rx_rsp),
-      .rx_dat_valid(rx_dat_valid),
-      .rx_dat      (rx_dat),
-      .ctl         (ctl.rx),
+      .rx_rsp_valid(core_rsp_valid),
+      .rx_rsp      (core_rsp),
+      .rx_dat_valid(core_dat_valid),
+      .rx_dat      (core_dat),
+      .ctl         (rx_ctl.rx),
       .pm_entry    (pm_entry),
       .pm_valid    (pm_rx_valid),
       .pm_ctl      (pm_rx_ctl),
@@ -260,7 +270,75 @@ module sfx_link
       .busy        (rx_busy)
   );
 
-  assign busy = tx_busy || rx_busy;
+  // ---------------------------------------------------------------------------
+  // RSP AND DAT TO THE SWITCH
+  // ---------------------------------------------------------------------------
+  assign ctl.ack               = rx_ctl.ack;
+  assign ctl.replay_send       = rx_ctl.replay_send;
+  assign rx_ctl.replay_sent    = ctl.replay_sent;
+  assign ctl.peer_ack_valid    = rx_ctl.peer_ack_valid;
+  assign ctl.peer_ack          = rx_ctl.peer_ack;
+  assign ctl.peer_replay_valid = rx_ctl.peer_replay_valid;
+  assign ctl.peer_replay_seq   = rx_ctl.peer_replay_seq;
+  assign ctl.peer_credit_valid = rx_ctl.peer_credit_valid;
+  assign ctl.peer_credit_vc    = rx_ctl.peer_credit_vc;
+  assign ctl.peer_credit_count = rx_ctl.peer_credit_count;
+
+  // With several links the switch may serve another link first. RSP and DAT
+  // then wait in hold queues as deep as their credits, and a credit is owed
+  // only when its message leaves, so nothing can be lost.
+  if (RX_HOLD) begin : g_hold
+    logic rsp_taken;
+    logic dat_taken;
+    logic rsp_busy;
+    logic dat_busy;
+
+    sfx_link_rx_hold #(
+        .T    (link_msg_t),
+        .DEPTH(LINK_RSP_CREDITS),
+        .RAM_W(64)
+    ) u_rsp_hold (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (core_rsp_valid),
+        .in_data  (core_rsp),
+        .out_valid(rx_rsp_valid),
+        .out_data (rx_rsp),
+        .out_ready(rx_rsp_ready),
+        .taken    (rsp_taken),
+        .busy     (rsp_busy)
+    );
+
+    sfx_link_rx_hold #(
+        .T    (link_dat_t),
+        .DEPTH(LINK_DAT_CREDITS),
+        .RAM_W(BEAT_W)
+    ) u_dat_hold (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (core_dat_valid),
+        .in_data  (core_dat),
+        .out_valid(rx_dat_valid),
+        .out_data (rx_dat),
+        .out_ready(rx_dat_ready),
+        .taken    (dat_taken),
+        .busy     (dat_busy)
+    );
+
+    assign ctl.owe_rsp = rsp_taken;
+    assign ctl.owe_dat = dat_taken;
+    assign hold_busy   = rsp_busy || dat_busy;
+  end else begin : g_direct
+    assign rx_rsp_valid = core_rsp_valid;
+    assign rx_rsp       = core_rsp;
+    assign rx_dat_valid = core_dat_valid;
+    assign rx_dat       = core_dat;
+    assign ctl.owe_rsp  = rx_ctl.owe_rsp && rx_rsp_ready;
+    assign ctl.owe_dat  = rx_ctl.owe_dat && rx_dat_ready;
+    assign hold_busy    = 1'b0;
+  end
+
+  assign busy = tx_busy || rx_busy || hold_busy;
 
   // ---------------------------------------------------------------------------
   // POWER STATE CONDITIONS

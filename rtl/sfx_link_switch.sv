@@ -51,8 +51,10 @@ module sfx_link_switch
     output logic      [LINKS-1:0] rx_snp_ready,
     input  logic      [LINKS-1:0] rx_rsp_valid,
     input  link_msg_t             rx_rsp                [LINKS],
+    output logic      [LINKS-1:0] rx_rsp_ready,
     input  logic      [LINKS-1:0] rx_dat_valid,
     input  link_dat_t             rx_dat                [LINKS],
+    output logic      [LINKS-1:0] rx_dat_ready,
     output logic      [LINKS-1:0] link_req_credit_return,
     output logic      [LINKS-1:0] link_snp_credit_return
 );
@@ -295,9 +297,10 @@ module sfx_link_switch
   // ---------------------------------------------------------------------------
   // RSP AND DAT FROM LINKS
   // ---------------------------------------------------------------------------
-  // With one link every message has its own cycle. With three links, two links
-  // can target one unit in the same cycle. These streams have no ready, so the
-  // lowest link wins and the checker flags the loss.
+  // Each unit takes one RSP and one DAT message a cycle. When several links
+  // hold messages for one unit, the links are served in rotating order and
+  // the others wait in their links' hold queues. With one link the unit is
+  // always ready and every message passes in its own cycle.
   localparam int UNITS = 3;
   localparam int UNIT_W = 2;
   localparam logic [UNIT_W-1:0] UNIT_OT = 2'd0;
@@ -306,10 +309,18 @@ module sfx_link_switch
 
   logic [UNIT_W-1:0] rsp_unit[LINKS];  // destination unit of each link's message
   logic [UNIT_W-1:0] dat_unit[LINKS];
+  logic [LINKS-1:0] rsp_wait[UNITS];  // links with a message for the unit
+  logic [LINKS-1:0] dat_wait[UNITS];
+  logic [LINK_W-1:0] rsp_pick[UNITS];
+  logic [LINK_W-1:0] dat_pick[UNITS];
+  logic [LINK_W-1:0] rsp_next[UNITS];
+  logic [LINK_W-1:0] dat_next[UNITS];
   logic [UNITS-1:0] rsp_out_valid;
   link_msg_t rsp_out[UNITS];
+  logic [UNITS-1:0] rsp_out_ready;
   logic [UNITS-1:0] dat_out_valid;
   link_dat_t dat_out[UNITS];
+  logic [UNITS-1:0] dat_out_ready;
 
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
@@ -326,20 +337,48 @@ module sfx_link_switch
     end
 
     for (int u = 0; u < UNITS; u++) begin
-      rsp_out_valid[u] = 1'b0;
-      rsp_out[u] = rx_rsp[0];
-      dat_out_valid[u] = 1'b0;
-      dat_out[u] = rx_dat[0];
-      for (int l = LINKS - 1; l >= 0; l--) begin
-        if (rx_rsp_valid[l] && rsp_unit[l] == UNIT_W'(u)) begin
-          rsp_out_valid[u] = 1'b1;
-          rsp_out[u] = rx_rsp[l];
-          rsp_out[u].socket = socket_of(socket_t'(l), socket_id);
+      for (int l = 0; l < LINKS; l++) begin
+        rsp_wait[u][l] = rx_rsp_valid[l] && rsp_unit[l] == UNIT_W'(u);
+        dat_wait[u][l] = rx_dat_valid[l] && dat_unit[l] == UNIT_W'(u);
+      end
+      rsp_pick[u] = rotate_pick(rsp_wait[u], rsp_next[u]);
+      dat_pick[u] = rotate_pick(dat_wait[u], dat_next[u]);
+
+      rsp_out_valid[u] = rsp_wait[u] != '0;
+      rsp_out[u] = rx_rsp[rsp_pick[u]];
+      rsp_out[u].socket = socket_of(socket_t'(rsp_pick[u]), socket_id);
+      dat_out_valid[u] = dat_wait[u] != '0;
+      dat_out[u] = rx_dat[dat_pick[u]];
+      dat_out[u].socket = socket_of(socket_t'(dat_pick[u]), socket_id);
+    end
+
+    for (int l = 0; l < LINKS; l++) begin
+      rx_rsp_ready[l] = 1'b0;
+      rx_dat_ready[l] = 1'b0;
+      for (int u = 0; u < UNITS; u++) begin
+        if (rsp_wait[u][l] && rsp_pick[u] == LINK_W'(l) && rsp_out_ready[u]) begin
+          rx_rsp_ready[l] = 1'b1;
         end
-        if (rx_dat_valid[l] && dat_unit[l] == UNIT_W'(u)) begin
-          dat_out_valid[u] = 1'b1;
-          dat_out[u] = rx_dat[l];
-          dat_out[u].socket = socket_of(socket_t'(l), socket_id);
+        if (dat_wait[u][l] && dat_pick[u] == LINK_W'(l) && dat_out_ready[u]) begin
+          rx_dat_ready[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UNITS; u++) begin
+        rsp_next[u] <= '0;
+        dat_next[u] <= '0;
+      end
+    end else begin
+      for (int u = 0; u < UNITS; u++) begin
+        if (rsp_out_valid[u] && rsp_out_ready[u]) begin
+          rsp_next[u] <= after(rsp_pick[u]);
+        end
+        if (dat_out_valid[u] && dat_out_ready[u]) begin
+          dat_next[u] <= after(dat_pick[u]);
         end
       end
     end
@@ -357,6 +396,8 @@ module sfx_link_switch
   assign it_dat_in.data  = dat_out[UNIT_IT];
   assign xs_dat_in.valid = dat_out_valid[UNIT_XS];
   assign xs_dat_in.data  = dat_out[UNIT_XS];
+  assign rsp_out_ready   = {xs_rsp_in.ready, it_rsp_in.ready, ot_rsp_in.ready};
+  assign dat_out_ready   = {xs_dat_in.ready, it_dat_in.ready, ot_dat_in.ready};
 
   // ---------------------------------------------------------------------------
   // CREDIT RETURNS

@@ -51,6 +51,7 @@ rtl/sfx_in_req_entries.sv
 rtl/sfx_in_rsnp.sv
 rtl/sfx_in_send.sv
 rtl/sfx_in_tracker.sv
+rtl/sfx_link_rx_hold.sv
 rtl/sfx_link.sv
 rtl/sfx_link_crc16.sv
 rtl/sfx_link_rx.sv

@@ -1,4 +1,4 @@
-// Checker for sfx_link_switch: always-ready unit inputs, held merges, whole lines.
+// Checker for sfx_link_switch: always-ready unit inputs, held and merged streams, whole lines.
 module sfx_link_switch_chk
   import sfx_pkg::*;
 #(
@@ -35,8 +35,21 @@ module sfx_link_switch_chk
     input logic [LINKS-1:0] rx_rsp_valid,
     input logic [      1:0] rsp_unit    [LINKS],
     input logic [LINKS-1:0] rx_dat_valid,
-    input logic [      1:0] dat_unit    [LINKS]
+    input logic [      1:0] dat_unit    [LINKS],
+
+    // A bind without the ready ports leaves them low, which turns the merge
+    // checks below into vacuous ones.
+    input logic [LINKS-1:0] rx_rsp_ready = '0,
+    input logic [LINKS-1:0] rx_dat_ready = '0
 );
+
+  localparam int UNITS = 3;
+
+  logic [UNITS-1:0] rsp_unit_valid;  // unit input valid, by unit number
+  logic [UNITS-1:0] dat_unit_valid;
+
+  assign rsp_unit_valid = {xs_rsp_in_valid, it_rsp_in_valid, ot_rsp_in_valid};
+  assign dat_unit_valid = {xs_dat_in_valid, it_dat_in_valid, ot_dat_in_valid};
 
   // UNITS ALWAYS ACCEPT RSP AND DAT
   a_ot_rsp_ready :
@@ -82,14 +95,28 @@ module sfx_link_switch_chk
     a_line_whole :
     assert property (@(posedge clk) disable iff (!rst_n) accept |-> tx_dat[l].beat == mid_line);
 
-    // With several links, two links must never feed one unit in a cycle.
+    // MERGE
+    // A link is served only with a message on offer, a unit is never idle
+    // while a link offers it a message, and one link at most feeds a unit
+    // in a cycle.
+    a_rsp_ready_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_rsp_ready[l] |-> rx_rsp_valid[l]);
+    a_dat_ready_offered :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_dat_ready[l] |-> rx_dat_valid[l]);
+    a_rsp_unit_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_rsp_valid[l] |-> rsp_unit_valid[rsp_unit[l]]);
+    a_dat_unit_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_dat_valid[l] |-> dat_unit_valid[dat_unit[l]]);
+
     for (genvar k = l + 1; k < LINKS; k++) begin : g_other
-      a_rsp_no_collision :
+      a_rsp_one_link :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(rx_rsp_valid[l] && rx_rsp_valid[k] && rsp_unit[l] == rsp_unit[k]));
-      a_dat_no_collision :
+          !(rx_rsp_ready[l] && rx_rsp_ready[k] && rsp_unit[l] == rsp_unit[k]));
+      a_dat_one_link :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(rx_dat_valid[l] && rx_dat_valid[k] && dat_unit[l] == dat_unit[k]));
+          !(rx_dat_ready[l] && rx_dat_ready[k] && dat_unit[l] == dat_unit[k]));
     end
   end
 
