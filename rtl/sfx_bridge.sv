@@ -364,6 +364,8 @@ module sfx_bridge
   // link power
   localparam int PM_UNITS = 6;  // unit streams into the link switch
   logic [PM_UNITS-1:0] pm_switch_valid;
+  logic pm_req_taken;  // peer request into the inbound tracker
+  logic pm_snp_taken;  // peer snoop into the inbound tracker
   socket_t pm_switch_socket[PM_UNITS];  // destination of each offered message
   logic [LINKS-1:0] pm_link_hold;
   logic [LINKS-1:0] pm_link_wake;
@@ -698,6 +700,8 @@ module sfx_bridge
     xs_ls_snp.valid,
     ot_ls_req.valid
   };
+  assign pm_req_taken = ls_it_req.valid && ls_it_req.ready;
+  assign pm_snp_taken = ls_it_snp.valid && ls_it_snp.ready;
   assign pm_switch_socket[0] = ot_ls_req.data.socket;
   assign pm_switch_socket[1] = xs_ls_snp.data.socket;
   assign pm_switch_socket[2] = ot_ls_rsp.data.socket;
@@ -708,33 +712,39 @@ module sfx_bridge
   sfx_power_mgr #(
       .SOCKETS(SOCKETS)
   ) u_power_mgr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg            (cfg.user),
-      .ot_group_req   (ot_group_req),
-      .ot_group_clk   (ot_group_clk),
-      .it_group_req   (it_group_req),
-      .it_group_clk   (it_group_clk),
-      .way_empty      (filter_way_empty),
-      .way_retain_in  (filter_way_retain_int),
-      .way_retain     (filter_way_retain),
-      .fab_req_valid  (fab_req_in_valid),
-      .fab_req_addr   (fab_req_in.addr),
-      .switch_valid   (pm_switch_valid),
-      .switch_socket  (pm_switch_socket),
-      .link_pm        (pm_link_state),
-      .link_usable    (link_usable),
-      .tx_valid       (phy_tx_valid),
-      .tx_trailer     (pm_tx_trailer),
-      .data_first     (link_data_first),
-      .slot           (link_slot),
-      .replayed       (link_replayed),
-      .link_hold      (pm_link_hold),
-      .link_wake      (pm_link_wake),
-      .sleep_cycles   (pm_sleep_cycles),
-      .standby_cycles (pm_standby_cycles),
-      .group_on_cycles(pm_group_on_cycles),
-      .cycles         (pm_cycles)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg.user),
+      .ot_group_req     (ot_group_req),
+      .ot_group_clk     (ot_group_clk),
+      .it_group_req     (it_group_req),
+      .it_group_clk     (it_group_clk),
+      .way_empty        (filter_way_empty),
+      .way_retain_in    (filter_way_retain_int),
+      .way_retain       (filter_way_retain),
+      .fab_req_valid    (fab_req_in_valid),
+      .fab_req_addr     (fab_req_in.addr),
+      .switch_valid     (pm_switch_valid),
+      .switch_socket    (pm_switch_socket),
+      .link_pm          (pm_link_state),
+      .req_taken        (pm_req_taken),
+      .req_socket       (ls_it_req.data.socket),
+      .snp_taken        (pm_snp_taken),
+      .snp_socket       (ls_it_snp.data.socket),
+      .req_credit_return(req_credit_return),
+      .snp_credit_return(snp_credit_return),
+      .link_usable      (link_usable),
+      .tx_valid         (phy_tx_valid),
+      .tx_trailer       (pm_tx_trailer),
+      .data_first       (link_data_first),
+      .slot             (link_slot),
+      .replayed         (link_replayed),
+      .link_hold        (pm_link_hold),
+      .link_wake        (pm_link_wake),
+      .sleep_cycles     (pm_sleep_cycles),
+      .standby_cycles   (pm_standby_cycles),
+      .group_on_cycles  (pm_group_on_cycles),
+      .cycles           (pm_cycles)
   );
 
 endmodule

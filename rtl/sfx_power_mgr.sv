@@ -23,13 +23,22 @@ module sfx_power_mgr
     output logic [FILTER_WAYS-1:0] way_retain,
 
     // LINK POWER
-    input  logic                   fab_req_valid,         // request at the fabric port
-    input  line_addr_t             fab_req_addr,
-    input  logic       [UNITS-1:0] switch_valid,          // message offered to the link switch
-    input  socket_t                switch_socket[UNITS],  // its destination
-    input  pm_state_e              link_pm      [LINKS],
-    output logic       [LINKS-1:0] link_hold,             // entries wait on the link
-    output logic       [LINKS-1:0] link_wake,             // work for the link is on its way
+    input logic                   fab_req_valid,         // request at the fabric port
+    input line_addr_t             fab_req_addr,
+    input logic       [UNITS-1:0] switch_valid,          // message offered to the link switch
+    input socket_t                switch_socket[UNITS],  // its destination
+    input pm_state_e              link_pm      [LINKS],
+
+    // PEER REQUESTS AND SNOOPS HELD BY THE INBOUND TRACKER
+    input logic                      req_taken = 1'b0,        // REQ from a link taken
+    input socket_t                   req_socket = '0,
+    input logic                      snp_taken = 1'b0,        // SNP from a link taken
+    input socket_t                   snp_socket = '0,
+    input logic    [MAX_SOCKETS-1:0] req_credit_return = '0,
+    input logic    [MAX_SOCKETS-1:0] snp_credit_return = '0,
+
+    output logic [LINKS-1:0] link_hold,  // entries wait on the link
+    output logic [LINKS-1:0] link_wake,  // work for the link is on its way
 
     // LINK ACTIVITY
     input  logic          [LINKS-1:0] link_usable,         // up, not fatal, not isolated
@@ -88,7 +97,6 @@ module sfx_power_mgr
   logic decode_hit;
   socket_t decode_home;
   logic [LINKS-1:0] wake_next;
-  logic entries_active;
 
   // The link exit starts at the fabric port's decode of the request, in
   // parallel with the port's own decode, and costs one cycle of the wake
@@ -121,17 +129,68 @@ module sfx_power_mgr
     end
   end
 
-  // Tracker entries are not tied to one link, so in quad any active group
-  // holds every link.
-  assign entries_active = ot_group_req != '0 || it_group_req != '0;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_wake <= '0;
-      link_hold <= '0;
     end else begin
       link_wake <= wake_next;
-      link_hold <= {LINKS{entries_active}};
+    end
+  end
+
+  // With one link every tracker entry waits on it. With several, the
+  // outbound tracker's and the export snoop engine's waits on a link hold
+  // its credits, which the link checks itself, and the inbound tracker's
+  // waits are the peer's requests and snoops whose credits it has not yet
+  // returned, counted here by socket.
+  localparam int HELD_W = 8;
+
+  if (LINKS == 1) begin : g_one_link
+    logic entries_active;
+
+    assign entries_active = ot_group_req != '0 || it_group_req != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        link_hold <= '0;
+      end else begin
+        link_hold <= entries_active;
+      end
+    end
+  end else begin : g_per_link
+    logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
+    logic [LINKS-1:0] held_gain;
+    logic [LINKS-1:0] held_drop_req;
+    logic [LINKS-1:0] held_drop_snp;
+
+    always_comb begin
+      for (int l = 0; l < LINKS; l++) begin
+        held_gain[l] = (req_taken && link_of(cfg.socket_id, req_socket) == l) ||
+            (snp_taken && link_of(cfg.socket_id, snp_socket) == l);
+        held_drop_req[l] = 1'b0;
+        held_drop_snp[l] = 1'b0;
+        for (int s = 0; s < SOCKETS; s++) begin
+          if (socket_t'(s) != cfg.socket_id && link_of(cfg.socket_id, socket_t'(s)) == l) begin
+            held_drop_req[l] = req_credit_return[s];
+            held_drop_snp[l] = snp_credit_return[s];
+          end
+        end
+      end
+    end
+
+    // REQ and SNP of one socket can meet in a cycle, so both are counted.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        link_hold <= '0;
+        for (int l = 0; l < LINKS; l++) begin
+          held[l] <= '0;
+        end
+      end else begin
+        for (int l = 0; l < LINKS; l++) begin
+          held[l] <= held[l] + HELD_W'(held_gain[l]) - HELD_W'(held_drop_req[l]) -
+              HELD_W'(held_drop_snp[l]);
+          link_hold[l] <= held[l] != '0 || held_gain[l];
+        end
+      end
     end
   end
 
@@ -143,7 +202,27 @@ module sfx_power_mgr
   // numbers below it.
   logic [LINKS-1:0] sequenced;
   logic [LINKS-1:0] fresh;
-  logic [SEQ_W-1:0] next_seq  [LINKS];
+  logic [SEQ_W-1:0] next_seq[LINKS];
+  logic [LINKS-1:0] slot_start;  // a flit slot begins
+
+  // A quad flit slot is two cycles, so every other active cycle starts one.
+  if (LINKS == 1) begin : g_slot_every_cycle
+    assign slot_start = '1;
+  end else begin : g_slot_two_cycles
+    logic [LINKS-1:0] slot_second;  // second cycle of a slot
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_second <= '0;
+      end else begin
+        for (int l = 0; l < LINKS; l++) begin
+          slot_second[l] <= link_usable[l] && link_pm[l] == PM_ACTIVE && !slot_second[l];
+        end
+      end
+    end
+
+    assign slot_start = ~slot_second;
+  end
 
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
@@ -167,7 +246,7 @@ module sfx_power_mgr
           next_seq[l] <= next_seq[l] + 1'b1;
         end
         data_first[l] <= fresh[l] && tx_trailer[l].kind == FLIT_DATA;
-        slot[l]       <= link_usable[l] && link_pm[l] == PM_ACTIVE;
+        slot[l]       <= link_usable[l] && link_pm[l] == PM_ACTIVE && slot_start[l];
         replayed[l]   <= sequenced[l] && !fresh[l];
       end
     end

@@ -39,3 +39,13 @@ lint_off -rule UNUSEDPARAM -file "*rtl/sfx_pkg.sv" -match "*'PHY_LATENCY_MAX'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_filter_if.sv" -match "*'rsp_all_pinned'*"
 // rsp_index repeats rsp_tag.index, and the requesters use the tag.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_search_if.sv" -match "*'rsp_index'*"
+
+// POWER MANAGER, ONE LINK
+// The peer's held requests and snoops are counted only with several links. With
+// one link every tracker entry holds the link, so the duo build leaves them unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'req_taken'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'req_socket'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'snp_taken'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'snp_socket'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'req_credit_return'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'snp_credit_return'*"
