@@ -15,9 +15,9 @@ module sfx_phy_beat
     output flit_t rx_flit,
 
     // BEAT SIDE
-    output logic              phy_tx_valid,
+    output logic             phy_tx_valid,
     output logic [LANES-1:0] phy_tx_data,
-    input  logic              phy_rx_valid,
+    input  logic             phy_rx_valid,
     input  logic [LANES-1:0] phy_rx_data
 );
 

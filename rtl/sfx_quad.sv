@@ -2,7 +2,7 @@
 module sfx_quad
   import sfx_pkg::*;
 #(
-    localparam int LINKS  = 3,
+    localparam int LINKS = 3,
     localparam int LANES = FLIT_W / 2
 ) (
     input logic clk,
@@ -40,14 +40,14 @@ module sfx_quad
     input  logic                 fab_dat_out_credit,
 
     // PHY
-    output logic [       LINKS-1:0] phy_tx_valid,
+    output logic [      LINKS-1:0] phy_tx_valid,
     output logic [LINKS*LANES-1:0] phy_tx_data,
-    input  logic [       LINKS-1:0] phy_rx_valid,
+    input  logic [      LINKS-1:0] phy_rx_valid,
     input  logic [LINKS*LANES-1:0] phy_rx_data,
-    input  logic [       LINKS-1:0] phy_link_up,
-    output logic [     2*LINKS-1:0] phy_pm_req,
-    input  logic [       LINKS-1:0] phy_pm_ack,
-    input  logic [       LINKS-1:0] phy_wake,
+    input  logic [      LINKS-1:0] phy_link_up,
+    output logic [    2*LINKS-1:0] phy_pm_req,
+    input  logic [      LINKS-1:0] phy_pm_ack,
+    input  logic [      LINKS-1:0] phy_wake,
 
     // APB
     input  logic        apb_psel,
@@ -64,10 +64,10 @@ module sfx_quad
 );
 
   logic      [LINKS-1:0] tx_valid;
-  flit_t                 tx_flit [LINKS];
+  flit_t                 tx_flit  [LINKS];
   logic      [LINKS-1:0] rx_valid;
-  flit_t                 rx_flit [LINKS];
-  pm_state_e             pm_req  [LINKS];
+  flit_t                 rx_flit  [LINKS];
+  pm_state_e             pm_req   [LINKS];
 
   // ---------------------------------------------------------------------------
   // BEAT ADAPTERS

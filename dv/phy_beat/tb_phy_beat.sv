@@ -1,0 +1,195 @@
+// Unit testbench of the PHY beat adapter: two adapters back to back.
+module tb_phy_beat;
+  import sfx_pkg::*;
+
+  localparam int LANES = FLIT_W / 2;
+  localparam int MAX_LATENCY = 32;
+  localparam int WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  int seed = 1;
+  int latency = 1;
+  int bounce = 0;
+  int flits = 5000;
+  int errors = 0;
+
+  logic link_up = 1'b0;
+  logic tx_valid;
+  flit_t tx_flit;
+  logic rx_valid;
+  flit_t rx_flit;
+  logic phy_tx_valid;
+  logic [LANES-1:0] phy_tx_data;
+  logic phy_rx_valid;
+  logic [LANES-1:0] phy_rx_data;
+  logic unused_valid;
+  flit_t unused_flit;
+  logic unused_tx_valid;
+  logic [LANES-1:0] unused_tx_data;
+
+  // sending side
+  sfx_phy_beat u_send (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phy_link_up (link_up),
+      .tx_valid    (tx_valid),
+      .tx_flit     (tx_flit),
+      .rx_valid    (unused_valid),
+      .rx_flit     (unused_flit),
+      .phy_tx_valid(phy_tx_valid),
+      .phy_tx_data (phy_tx_data),
+      .phy_rx_valid(1'b0),
+      .phy_rx_data ('0)
+  );
+
+  // receiving side
+  sfx_phy_beat u_receive (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phy_link_up (link_up),
+      .tx_valid    (1'b0),
+      .tx_flit     ('0),
+      .rx_valid    (rx_valid),
+      .rx_flit     (rx_flit),
+      .phy_tx_valid(unused_tx_valid),
+      .phy_tx_data (unused_tx_data),
+      .phy_rx_valid(phy_rx_valid),
+      .phy_rx_data (phy_rx_data)
+  );
+
+  // PHY MODEL
+  // A delay line in beats. It empties while the link is down, as a retrained
+  // PHY would.
+  logic valid_line[MAX_LATENCY];
+  logic [LANES-1:0] data_line[MAX_LATENCY];
+
+  always @(posedge clk) begin
+    valid_line[0] <= phy_tx_valid && link_up;
+    data_line[0]  <= phy_tx_data;
+    for (int i = 1; i < MAX_LATENCY; i++) begin
+      valid_line[i] <= valid_line[i-1] && link_up;
+      data_line[i]  <= data_line[i-1];
+    end
+  end
+
+  assign phy_rx_valid = valid_line[latency-1] && link_up;
+  assign phy_rx_data  = data_line[latency-1];
+
+  // SOURCE AND SCOREBOARD
+  flit_t expected[$];
+  int sent = 0;
+  int received = 0;
+  bit gap = 1'b0;
+
+  function automatic flit_t random_flit();
+    flit_t f;
+    for (int w = 0; w < (FLIT_W + 31) / 32; w++) begin
+      f = (f << 32) | flit_t'($urandom());
+    end
+    return f;
+  endfunction
+
+  // A flit every two cycles at most, as the transmitter sends, with random
+  // idle slots.
+  always @(posedge clk) begin
+    if (!rst_n || !link_up || sent >= flits) begin
+      tx_valid <= 1'b0;
+      gap      <= 1'b0;
+    end else if (gap) begin
+      tx_valid <= 1'b0;
+      gap      <= 1'b0;
+    end else if ($urandom_range(0, 3) != 0) begin
+      flit_t f;
+      f = random_flit();
+      tx_valid <= 1'b1;
+      tx_flit  <= f;
+      expected.push_back(f);
+      sent++;
+      gap <= 1'b1;
+    end else begin
+      tx_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rx_valid) begin
+      if (expected.size() == 0) begin
+        $error("flit received with none outstanding");
+        errors++;
+      end else begin
+        if (rx_flit != expected[0]) begin
+          $error("flit %0d received wrong", received);
+          errors++;
+        end
+        void'(expected.pop_front());
+        received++;
+      end
+    end
+  end
+
+  initial begin
+    string test;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("bounce=%d", bounce));
+    if (!$value$plusargs("test=%s", test)) test = "unnamed";
+    if (latency < 1 || latency > MAX_LATENCY) $fatal(1, "latency must be 1 to %0d", MAX_LATENCY);
+    void'($urandom(seed));
+    for (int i = 0; i < MAX_LATENCY; i++) valid_line[i] = 1'b0;
+    tx_valid = 1'b0;
+    tx_flit  = '0;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    link_up <= 1'b1;
+
+    if (bounce != 0) begin
+      // Flits in flight when the link falls are lost, and the rest must
+      // arrive whole after it rises again.
+      repeat (1000 + $urandom_range(0, 1)) @(posedge clk);
+      link_up <= 1'b0;
+      repeat (latency + 3) @(posedge clk);
+      expected.delete();
+      repeat (5) @(posedge clk);
+      link_up <= 1'b1;
+    end
+
+    while (sent < flits) @(posedge clk);
+    repeat (2 * latency + 8) @(posedge clk);
+
+    $display("%s: %0d flits sent, %0d received", test, sent, received);
+    if (expected.size() != 0) begin
+      $error("%0d flits never arrived", expected.size());
+      errors++;
+    end
+    if (received < flits / 2) begin
+      $error("too few flits received");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+  end
+
+  bind sfx_phy_beat sfx_phy_beat_chk u_beat_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phy_link_up (phy_link_up),
+      .tx_valid    (tx_valid),
+      .tx_second   (tx_second),
+      .phy_tx_valid(phy_tx_valid),
+      .phy_rx_valid(phy_rx_valid),
+      .rx_second   (rx_second),
+      .rx_valid    (rx_valid)
+  );
+
+endmodule
