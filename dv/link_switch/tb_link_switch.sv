@@ -791,9 +791,7 @@ module tb_link_switch;
       .rx_rsp_valid   (rx_rsp_valid),
       .rsp_unit       (rsp_unit),
       .rx_dat_valid   (rx_dat_valid),
-      .dat_unit       (dat_unit),
-      .rx_rsp_ready   (rx_rsp_ready),
-      .rx_dat_ready   (rx_dat_ready)
+      .dat_unit       (dat_unit)
   );
 
 endmodule

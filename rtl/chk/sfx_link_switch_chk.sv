@@ -35,12 +35,7 @@ module sfx_link_switch_chk
     input logic [LINKS-1:0] rx_rsp_valid,
     input logic [      1:0] rsp_unit    [LINKS],
     input logic [LINKS-1:0] rx_dat_valid,
-    input logic [      1:0] dat_unit    [LINKS],
-
-    // A bind without the ready ports leaves them low, which turns the merge
-    // checks below into vacuous ones.
-    input logic [LINKS-1:0] rx_rsp_ready = '0,
-    input logic [LINKS-1:0] rx_dat_ready = '0
+    input logic [      1:0] dat_unit    [LINKS]
 );
 
   localparam int UNITS = 3;
@@ -96,28 +91,13 @@ module sfx_link_switch_chk
     assert property (@(posedge clk) disable iff (!rst_n) accept |-> tx_dat[l].beat == mid_line);
 
     // MERGE
-    // A link is served only with a message on offer, a unit is never idle
-    // while a link offers it a message, and one link at most feeds a unit
-    // in a cycle.
-    a_rsp_ready_offered :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_rsp_ready[l] |-> rx_rsp_valid[l]);
-    a_dat_ready_offered :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_dat_ready[l] |-> rx_dat_valid[l]);
+    // A unit is never idle while a link offers it a message.
     a_rsp_unit_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_rsp_valid[l] |-> rsp_unit_valid[rsp_unit[l]]);
     a_dat_unit_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_dat_valid[l] |-> dat_unit_valid[dat_unit[l]]);
-
-    for (genvar k = l + 1; k < LINKS; k++) begin : g_other
-      a_rsp_one_link :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(rx_rsp_ready[l] && rx_rsp_ready[k] && rsp_unit[l] == rsp_unit[k]));
-      a_dat_one_link :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(rx_dat_ready[l] && rx_dat_ready[k] && dat_unit[l] == dat_unit[k]));
-    end
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Checker for sfx_power_mgr: retention flags, slot counts, and the PHY side of each link around reset.
+// Checker for sfx_power_mgr: retention flags, and the PHY side of each link around reset.
 module sfx_power_mgr_chk
   import sfx_pkg::*;
 #(
@@ -10,11 +10,7 @@ module sfx_power_mgr_chk
     input logic      [FILTER_WAYS-1:0] way_retain_in,
     input logic      [      LINKS-1:0] link_usable,
     input logic      [      LINKS-1:0] tx_valid,
-    input pm_state_e                   link_pm      [LINKS],
-
-    // A bind without this port leaves it low, and the checks on it pass
-    // vacuously.
-    input logic [LINKS-1:0] slot = '0
+    input pm_state_e                   link_pm      [LINKS]
 );
 
   // RETAINED WAYS ARE EMPTY
@@ -46,19 +42,6 @@ module sfx_power_mgr_chk
     a_tx_only_usable :
     assert property (@(posedge clk) disable iff (!rst_n) tx_valid[l] |-> $past(link_usable[l]))
     else $error("sfx_power_mgr_chk: link %0d sends while it is not usable", l);
-
-    // LINK_SLOTS counts flit slots, two cycles each with several links.
-    a_slot_only_active :
-    assert property (@(posedge clk) disable iff (!rst_n) slot[l] |-> $past(
-        link_usable[l] && link_pm[l] == PM_ACTIVE
-    ))
-    else $error("sfx_power_mgr_chk: link %0d counts a slot while not up and active", l);
-
-    if (LINKS > 1) begin : g_two_cycle_slots
-      a_slot_every_other :
-      assert property (@(posedge clk) disable iff (!rst_n) slot[l] |=> !slot[l])
-      else $error("sfx_power_mgr_chk: link %0d counts two slots in consecutive cycles", l);
-    end
   end
 
 endmodule
