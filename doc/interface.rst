@@ -165,8 +165,11 @@ port                  dir  width        description
 A flit crosses a quad link in two beats on consecutive cycles, beat 0 carrying
 flit bits 151:0 and beat 1 carrying bits 303:152, with the valid bit high for
 each beat. The first valid beat after ``phy_link_up`` rises is beat 0, and both
-ends count beats from there. The bridge never sends a lone beat, so beat framing
-holds until the link goes down. A quad flit slot is two cycles.
+ends count beats from there. The bridge never sends a lone beat, but it may send
+a beat 1 in the cycle in which ``phy_pm_ack`` reports standby or sleep, and the
+PHY may drop that beat. The receiver therefore also restarts its count while the
+PHY reports standby or sleep, and the first valid beat after the exit is again
+beat 0. A quad flit slot is two cycles.
 
 While a link is up, active and usable, the transmitter sends a flit in every
 flit slot, an idle flit when it has nothing else. The valid outputs are low in

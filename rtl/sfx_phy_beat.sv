@@ -4,9 +4,11 @@ module sfx_phy_beat
 #(
     localparam int LANES = FLIT_W / 2
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic phy_link_up,
+    input logic      clk,
+    input logic      rst_n,
+    input logic      phy_link_up,
+    input pm_state_e phy_pm_req,
+    input logic      phy_pm_ack,
 
     // FLIT SIDE, AT MOST ONE FLIT EVERY TWO CYCLES
     input  logic  tx_valid,
@@ -50,13 +52,29 @@ module sfx_phy_beat
   // RECEIVE
   // ---------------------------------------------------------------------------
   // Framing restarts while the link is down, so the first valid beat after
-  // phy_link_up rises is beat 0. The receiver registers its input, so the
-  // flit is assembled here without a register of its own.
+  // phy_link_up rises is beat 0. It also restarts while the PHY is in standby
+  // or sleep, because the PHY may drop a beat 1 sent in the cycle of its
+  // acknowledgement, and the first beat after the exit is again beat 0. The
+  // acknowledgement counts only once the request has settled, as in the link.
+  // The receiver registers its input, so the flit is assembled here without a
+  // register of its own.
   logic rx_second;  // the next valid beat is beat 1
   logic [LANES-1:0] rx_lower;
+  pm_state_e pm_req_q;
+  logic phy_low;  // the PHY is in standby or sleep
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !phy_link_up) begin
+    if (!rst_n) begin
+      pm_req_q <= PM_ACTIVE;
+    end else begin
+      pm_req_q <= phy_pm_req;
+    end
+  end
+
+  assign phy_low = phy_pm_req != PM_ACTIVE && phy_pm_req == pm_req_q && phy_pm_ack;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_link_up || phy_low) begin
       rx_second <= 1'b0;
     end else if (phy_rx_valid) begin
       rx_second <= !rx_second;

@@ -77,6 +77,8 @@ module sfx_quad
         .clk         (clk),
         .rst_n       (rst_n),
         .phy_link_up (phy_link_up[l]),
+        .phy_pm_req  (pm_req[l]),
+        .phy_pm_ack  (phy_pm_ack[l]),
         .tx_valid    (tx_valid[l]),
         .tx_flit     (tx_flit[l]),
         .rx_valid    (rx_valid[l]),

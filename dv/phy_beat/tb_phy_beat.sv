@@ -13,10 +13,15 @@ module tb_phy_beat;
   int seed = 1;
   int latency = 1;
   int bounce = 0;
+  int power = 0;
   int flits = 5000;
   int errors = 0;
 
   logic link_up = 1'b0;
+  pm_state_e pm_req = PM_ACTIVE;  // receiving end
+  logic pm_ack = 1'b1;
+  bit quiet = 1'b0;  // the source sends nothing
+  bit drop_next = 1'b0;  // the PHY drops the next beat
   logic tx_valid;
   flit_t tx_flit;
   logic rx_valid;
@@ -35,6 +40,8 @@ module tb_phy_beat;
       .clk         (clk),
       .rst_n       (rst_n),
       .phy_link_up (link_up),
+      .phy_pm_req  (PM_ACTIVE),
+      .phy_pm_ack  (1'b1),
       .tx_valid    (tx_valid),
       .tx_flit     (tx_flit),
       .rx_valid    (unused_valid),
@@ -50,6 +57,8 @@ module tb_phy_beat;
       .clk         (clk),
       .rst_n       (rst_n),
       .phy_link_up (link_up),
+      .phy_pm_req  (pm_req),
+      .phy_pm_ack  (pm_ack),
       .tx_valid    (1'b0),
       .tx_flit     ('0),
       .rx_valid    (rx_valid),
@@ -67,7 +76,7 @@ module tb_phy_beat;
   logic [LANES-1:0] data_line[MAX_LATENCY];
 
   always @(posedge clk) begin
-    valid_line[0] <= phy_tx_valid && link_up;
+    valid_line[0] <= phy_tx_valid && link_up && !drop_next;
     data_line[0]  <= phy_tx_data;
     for (int i = 1; i < MAX_LATENCY; i++) begin
       valid_line[i] <= valid_line[i-1] && link_up;
@@ -95,7 +104,7 @@ module tb_phy_beat;
   // A flit every two cycles at most, as the transmitter sends, with random
   // idle slots.
   always @(posedge clk) begin
-    if (!rst_n || !link_up || sent >= flits) begin
+    if (!rst_n || !link_up || sent >= flits || quiet) begin
       tx_valid <= 1'b0;
       gap      <= 1'b0;
     end else if (gap) begin
@@ -135,6 +144,7 @@ module tb_phy_beat;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("bounce=%d", bounce));
+    void'($value$plusargs("power=%d", power));
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (latency < 1 || latency > MAX_LATENCY) $fatal(1, "latency must be 1 to %0d", MAX_LATENCY);
     void'($urandom(seed));
@@ -156,6 +166,31 @@ module tb_phy_beat;
       expected.delete();
       repeat (5) @(posedge clk);
       link_up <= 1'b1;
+    end
+
+    if (power != 0) begin
+      // The PHY drops the beat 1 of the last flit before a standby entry,
+      // and framing must restart at the first beat after the exit.
+      repeat (500) @(posedge clk);
+      quiet = 1'b1;
+      repeat (latency + 8) @(posedge clk);
+      quiet = 1'b0;
+      while (!(tx_valid === 1'b1)) @(posedge clk);
+      quiet = 1'b1;
+      drop_next = 1'b1;
+      @(posedge clk);
+      drop_next = 1'b0;
+      void'(expected.pop_back());
+      repeat (latency + 2) @(posedge clk);
+      pm_req <= PM_STANDBY;
+      @(posedge clk);
+      pm_ack <= 1'b1;
+      repeat (20) @(posedge clk);
+      pm_req <= PM_ACTIVE;
+      pm_ack <= 1'b0;
+      repeat (3) @(posedge clk);
+      pm_ack <= 1'b1;
+      quiet = 1'b0;
     end
 
     while (sent < flits) @(posedge clk);
@@ -189,7 +224,8 @@ module tb_phy_beat;
       .phy_tx_valid(phy_tx_valid),
       .phy_rx_valid(phy_rx_valid),
       .rx_second   (rx_second),
-      .rx_valid    (rx_valid)
+      .rx_valid    (rx_valid),
+      .phy_low     (phy_low)
   );
 
 endmodule

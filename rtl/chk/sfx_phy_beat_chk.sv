@@ -8,7 +8,8 @@ module sfx_phy_beat_chk (
     input logic phy_tx_valid,
     input logic phy_rx_valid,
     input logic rx_second,
-    input logic rx_valid
+    input logic rx_valid,
+    input logic phy_low
 );
 
   // TRANSMIT
@@ -26,6 +27,6 @@ module sfx_phy_beat_chk (
   a_rx_on_beat1 :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> phy_rx_valid && rx_second);
   a_rx_frame_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) !phy_link_up |=> !rx_second);
+  assert property (@(posedge clk) disable iff (!rst_n) !phy_link_up || phy_low |=> !rx_second);
 
 endmodule

@@ -8,5 +8,6 @@ bind sfx_phy_beat sfx_phy_beat_chk u_beat_chk (
     .phy_tx_valid(phy_tx_valid),
     .phy_rx_valid(phy_rx_valid),
     .rx_second   (rx_second),
-    .rx_valid    (rx_valid)
+    .rx_valid    (rx_valid),
+    .phy_low     (phy_low)
 );
