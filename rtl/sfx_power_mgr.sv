@@ -23,13 +23,22 @@ module sfx_power_mgr
     output logic [FILTER_WAYS-1:0] way_retain,
 
     // LINK POWER
-    input  logic                   fab_req_valid,         // request at the fabric port
-    input  line_addr_t             fab_req_addr,
-    input  logic       [UNITS-1:0] switch_valid,          // message offered to the link switch
-    input  socket_t                switch_socket[UNITS],  // its destination
-    input  pm_state_e              link_pm      [LINKS],
-    output logic       [LINKS-1:0] link_hold,             // entries wait on the link
-    output logic       [LINKS-1:0] link_wake,             // work for the link is on its way
+    input logic                   fab_req_valid,         // request at the fabric port
+    input line_addr_t             fab_req_addr,
+    input logic       [UNITS-1:0] switch_valid,          // message offered to the link switch
+    input socket_t                switch_socket[UNITS],  // its destination
+    input pm_state_e              link_pm      [LINKS],
+
+    // PEER REQUESTS AND SNOOPS HELD BY THE INBOUND TRACKER
+    input logic                      req_taken = 1'b0,        // REQ from a link taken
+    input socket_t                   req_socket = '0,
+    input logic                      snp_taken = 1'b0,        // SNP from a link taken
+    input socket_t                   snp_socket = '0,
+    input logic    [MAX_SOCKETS-1:0] req_credit_return = '0,
+    input logic    [MAX_SOCKETS-1:0] snp_credit_return = '0,
+
+    output logic [LINKS-1:0] link_hold,  // entries wait on the link
+    output logic [LINKS-1:0] link_wake,  // work for the link is on its way
 
     // COUNTERS
     output logic [31:0] sleep_cycles   [LINKS],
@@ -80,7 +89,6 @@ module sfx_power_mgr
   logic decode_hit;
   socket_t decode_home;
   logic [LINKS-1:0] wake_next;
-  logic entries_active;
 
   // The link exit starts at the fabric port's decode of the request, in
   // parallel with the port's own decode, and costs one cycle of the wake
@@ -113,17 +121,68 @@ module sfx_power_mgr
     end
   end
 
-  // Tracker entries are not tied to one link, so in quad any active group
-  // holds every link.
-  assign entries_active = ot_group_req != '0 || it_group_req != '0;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_wake <= '0;
-      link_hold <= '0;
     end else begin
       link_wake <= wake_next;
-      link_hold <= {LINKS{entries_active}};
+    end
+  end
+
+  // With one link every tracker entry waits on it. With several, the
+  // outbound tracker's and the export snoop engine's waits on a link hold
+  // its credits, which the link checks itself, and the inbound tracker's
+  // waits are the peer's requests and snoops whose credits it has not yet
+  // returned, counted here by socket.
+  localparam int HELD_W = 8;
+
+  if (LINKS == 1) begin : g_one_link
+    logic entries_active;
+
+    assign entries_active = ot_group_req != '0 || it_group_req != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        link_hold <= '0;
+      end else begin
+        link_hold <= entries_active;
+      end
+    end
+  end else begin : g_per_link
+    logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
+    logic [LINKS-1:0] held_gain;
+    logic [LINKS-1:0] held_drop_req;
+    logic [LINKS-1:0] held_drop_snp;
+
+    always_comb begin
+      for (int l = 0; l < LINKS; l++) begin
+        held_gain[l] = (req_taken && link_of(cfg.socket_id, req_socket) == l) ||
+            (snp_taken && link_of(cfg.socket_id, snp_socket) == l);
+        held_drop_req[l] = 1'b0;
+        held_drop_snp[l] = 1'b0;
+        for (int s = 0; s < SOCKETS; s++) begin
+          if (socket_t'(s) != cfg.socket_id && link_of(cfg.socket_id, socket_t'(s)) == l) begin
+            held_drop_req[l] = req_credit_return[s];
+            held_drop_snp[l] = snp_credit_return[s];
+          end
+        end
+      end
+    end
+
+    // REQ and SNP of one socket can meet in a cycle, so both are counted.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        link_hold <= '0;
+        for (int l = 0; l < LINKS; l++) begin
+          held[l] <= '0;
+        end
+      end else begin
+        for (int l = 0; l < LINKS; l++) begin
+          held[l] <= held[l] + HELD_W'(held_gain[l]) - HELD_W'(held_drop_req[l]) -
+              HELD_W'(held_drop_snp[l]);
+          link_hold[l] <= held[l] != '0 || held_gain[l];
+        end
+      end
     end
   end
 

@@ -1,4 +1,4 @@
-// Checker for sfx_link_switch: always-ready unit inputs, held merges, whole lines.
+// Checker for sfx_link_switch: always-ready unit inputs, held and merged streams, whole lines.
 module sfx_link_switch_chk
   import sfx_pkg::*;
 #(
@@ -37,6 +37,14 @@ module sfx_link_switch_chk
     input logic [LINKS-1:0] rx_dat_valid,
     input logic [      1:0] dat_unit    [LINKS]
 );
+
+  localparam int UNITS = 3;
+
+  logic [UNITS-1:0] rsp_unit_valid;  // unit input valid, by unit number
+  logic [UNITS-1:0] dat_unit_valid;
+
+  assign rsp_unit_valid = {xs_rsp_in_valid, it_rsp_in_valid, ot_rsp_in_valid};
+  assign dat_unit_valid = {xs_dat_in_valid, it_dat_in_valid, ot_dat_in_valid};
 
   // UNITS ALWAYS ACCEPT RSP AND DAT
   a_ot_rsp_ready :
@@ -82,15 +90,14 @@ module sfx_link_switch_chk
     a_line_whole :
     assert property (@(posedge clk) disable iff (!rst_n) accept |-> tx_dat[l].beat == mid_line);
 
-    // With several links, two links must never feed one unit in a cycle.
-    for (genvar k = l + 1; k < LINKS; k++) begin : g_other
-      a_rsp_no_collision :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(rx_rsp_valid[l] && rx_rsp_valid[k] && rsp_unit[l] == rsp_unit[k]));
-      a_dat_no_collision :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(rx_dat_valid[l] && rx_dat_valid[k] && dat_unit[l] == dat_unit[k]));
-    end
+    // MERGE
+    // A unit is never idle while a link offers it a message.
+    a_rsp_unit_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_rsp_valid[l] |-> rsp_unit_valid[rsp_unit[l]]);
+    a_dat_unit_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rx_dat_valid[l] |-> dat_unit_valid[dat_unit[l]]);
   end
 
 endmodule
