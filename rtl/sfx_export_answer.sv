@@ -2,7 +2,11 @@
 module sfx_export_answer
   import sfx_pkg::*;
   import sfx_export_pkg::*;
-(
+#(
+    parameter int EVICTION_ENTRIES = sfx_pkg::EVICT_ENTRIES,
+    parameter int LINE_INDEX_W = $clog2(EVICTION_ENTRIES) + 1,
+    localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES)
+) (
     sfx_export_ctx_if.reader ctx,
     sfx_export_answer_side_if.port side,
     sfx_stream_if.src fab_rsp_out,
@@ -18,11 +22,19 @@ module sfx_export_answer
   ctx_t done_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic [EVICT_INDEX_W-1:0] data_evict_index;
+  logic [EVICT_INDEX_W-1:0] done_evict_index;
+  logic [EVICT_INDEX_W-1:0] wait_evict_index;
+
   assign answer_ctx = ctx.ctx[side.answer_sel[CTX_W-1:0]];
-  assign data_ctx   = ctx.ctx[side.data_sel[CTX_W-1:0]];
+  assign data_ctx = ctx.ctx[side.data_sel[CTX_W-1:0]];
   assign report_ctx = ctx.ctx[side.report_sel[CTX_W-1:0]];
-  assign evict_ctx  = ctx.ctx[side.evict_sel[CTX_W-1:0]];
-  assign done_ctx   = ctx.ctx[side.done_owner[CTX_W-1:0]];
+  assign evict_ctx = ctx.ctx[side.evict_sel[CTX_W-1:0]];
+  assign done_ctx = ctx.ctx[side.done_owner[CTX_W-1:0]];
+
+  assign data_evict_index = data_ctx.evict_index[EVICT_INDEX_W-1:0];
+  assign done_evict_index = done_ctx.evict_index[EVICT_INDEX_W-1:0];
+  assign wait_evict_index = evict_ctx.evict_index[EVICT_INDEX_W-1:0];
 
   // ---------------------------------------------------------------------------
   // ANSWERS WITHOUT DATA
@@ -49,7 +61,7 @@ module sfx_export_answer
   always_comb begin
     side.job_valid  = side.data_sel[CTX_W] || side.evict_job_valid;
     side.job_header = side.evict_job_header;
-    side.job_line   = {1'b0, side.evict_job_index};
+    side.job_line   = LINE_INDEX_W'(side.evict_job_index);
     side.job_owner  = {1'b1, CTX_W'(side.evict_job_index)};
     if (side.data_sel[CTX_W]) begin
       side.job_header = '0;
@@ -61,19 +73,19 @@ module sfx_export_answer
       side.job_header.state = (|data_ctx.left) ? 2'(SNPST_S) : 2'(SNPST_I);
       side.job_header.addr = data_ctx.addr;
       side.job_owner = {1'b0, side.data_sel[CTX_W-1:0]};
-      side.job_line = data_ctx.evict_data ? {1'b0, data_ctx.evict_index} :
-          {1'b1, EVICT_INDEX_W'(side.data_sel[CTX_W-1:0] - CTX_W'(IN_ENTRIES))};
+      side.job_line = data_ctx.evict_data ? LINE_INDEX_W'(data_evict_index) :
+          {1'b1, (LINE_INDEX_W - 1)'(side.data_sel[CTX_W-1:0] - CTX_W'(IN_ENTRIES))};
     end
   end
 
   assign side.evict_job_ready = !side.data_sel[CTX_W] && side.job_ready;
   assign side.lend_done_valid = side.done_valid && !side.done_owner[CTX_W] && done_ctx.evict_data;
-  assign side.lend_done_index = done_ctx.evict_index;
+  assign side.lend_done_index = done_evict_index;
 
   // a snoop waiting on an eviction borrows its dirty data
-  assign side.evict_take = side.evict_sel[CTX_W] && side.evict_active[evict_ctx.evict_index] &&
-      side.evict_addr[evict_ctx.evict_index] == evict_ctx.addr &&
-      side.evict_lendable[evict_ctx.evict_index];
+  assign side.evict_take = side.evict_sel[CTX_W] && side.evict_active[wait_evict_index] &&
+      side.evict_addr[wait_evict_index] == evict_ctx.addr &&
+      side.evict_lendable[wait_evict_index];
 
   // ---------------------------------------------------------------------------
   // SELF-SNOOP REPORTS
@@ -84,9 +96,9 @@ module sfx_export_answer
     self_snoop_done.data.pinned = report_ctx.pinned;
     self_snoop_done.data.way = report_ctx.way;
     self_snoop_done.data.presence = report_ctx.left;
-    self_snoop_done.data.owner_valid = report_ctx.entry.owner_valid &&
+    self_snoop_done.data.owner_valid = report_ctx.owner_valid &&
         report_ctx.sent_mask == '0 && |report_ctx.left;
-    self_snoop_done.data.owner = report_ctx.entry.owner;
+    self_snoop_done.data.owner = report_ctx.owner;
     self_snoop_done.data.forward_data = report_ctx.data && !report_ctx.poison &&
         !report_ctx.evict_data;
     self_snoop_done.data.snoop_state = (|report_ctx.left) ? 2'(SNPST_S) : 2'(SNPST_I);

@@ -1,7 +1,12 @@
 // Between the export snoop contexts and their answer port.
-interface sfx_export_answer_side_if;
+interface sfx_export_answer_side_if #(
+    parameter int EVICTION_ENTRIES = sfx_pkg::EVICT_ENTRIES,
+    parameter int LINE_INDEX_W = $clog2(EVICTION_ENTRIES) + 1
+);
   import sfx_pkg::*;
   import sfx_export_pkg::*;
+
+  localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES);
 
   // CONTEXTS TO PORT
   ctx_sel_t answer_sel;
@@ -11,9 +16,9 @@ interface sfx_export_answer_side_if;
   logic evict_job_valid;
   logic [EVICT_INDEX_W-1:0] evict_job_index;
   fab_dat_t evict_job_header;
-  logic [EVICT_ENTRIES-1:0] evict_active;
-  logic [EVICT_ENTRIES-1:0] evict_lendable;
-  line_addr_t evict_addr[EVICT_ENTRIES];
+  logic [EVICTION_ENTRIES-1:0] evict_active;
+  logic [EVICTION_ENTRIES-1:0] evict_lendable;
+  line_addr_t evict_addr[EVICTION_ENTRIES];
   logic job_ready;
   logic done_valid;
   logic [CTX_W:0] done_owner;  // {eviction, index}

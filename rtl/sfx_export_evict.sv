@@ -3,7 +3,8 @@ module sfx_export_evict
   import sfx_pkg::*;
 #(
     parameter int SOCKETS = 2,
-    localparam int EVICT_INDEX_W = $clog2(EVICT_ENTRIES)
+    parameter int EVICTION_ENTRIES = sfx_pkg::EVICT_ENTRIES,
+    localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,21 +12,21 @@ module sfx_export_evict
     input logic [MAX_SOCKETS-1:0] socket_usable,
 
     // CREATION FROM A LOOKUP RESPONSE
-    input  logic                              create_valid,
-    input  line_addr_t                        create_addr,
+    input  logic                                 create_valid,
+    input  line_addr_t                           create_addr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  filter_entry_t                     create_entry,  // presence only
+    input  filter_entry_t                        create_entry,  // presence only
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              free_found,
-    output logic          [EVICT_INDEX_W-1:0] free_index,
-    output logic          [EVICT_ENTRIES-1:0] free_vec,
+    output logic                                 free_found,
+    output logic          [   EVICT_INDEX_W-1:0] free_index,
+    output logic          [EVICTION_ENTRIES-1:0] free_vec,
 
     // LINE SEARCH
-    output logic [EVICT_ENTRIES-1:0] active,
-    output line_addr_t addr[EVICT_ENTRIES],
-    output logic [EVICT_ENTRIES-1:0] answered,  // all holders answered
-    output logic [EVICT_ENTRIES-1:0] lendable,  // dirty data not yet written back
-    output logic [EVICT_ENTRIES-1:0] lent,  // data already taken by a snoop
+    output logic [EVICTION_ENTRIES-1:0] active,
+    output line_addr_t addr[EVICTION_ENTRIES],
+    output logic [EVICTION_ENTRIES-1:0] answered,  // all holders answered
+    output logic [EVICTION_ENTRIES-1:0] lendable,  // dirty data not yet written back
+    output logic [EVICTION_ENTRIES-1:0] lent,  // data already taken by a snoop
 
     // A WAITING HOME-AGENT SNOOP
     input logic                     take_valid,
@@ -95,8 +96,8 @@ module sfx_export_evict
     node_t home_node;
   } evict_entry_t;
 
-  evict_entry_t entry_q[EVICT_ENTRIES];
-  evict_entry_t entry_d[EVICT_ENTRIES];
+  evict_entry_t entry_q[EVICTION_ENTRIES];
+  evict_entry_t entry_d[EVICTION_ENTRIES];
 
   function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
     return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
@@ -107,45 +108,61 @@ module sfx_export_evict
   // proxy read of the line, whose self-snoop can need an eviction entry for its
   // lookup. A new eviction in the entry sends no WbReq until the cancel is out,
   // because both would carry the same tag.
-  logic       [EVICT_ENTRIES-1:0] owed_q;
-  logic       [EVICT_ENTRIES-1:0] owed_go_q;
-  logic       [EVICT_ENTRIES-1:0] owed_busy_q;
-  line_addr_t                     owed_addr_q     [EVICT_ENTRIES];
-  node_t                          owed_home_q     [EVICT_ENTRIES];
-  logic       [EVICT_ENTRIES-1:0] owed_free;
-  logic       [EVICT_ENTRIES-1:0] owed_job;
+  logic       [EVICTION_ENTRIES-1:0] owed_q;
+  logic       [EVICTION_ENTRIES-1:0] owed_go_q;
+  logic       [EVICTION_ENTRIES-1:0] owed_busy_q;
+  line_addr_t                        owed_addr_q     [EVICTION_ENTRIES];
+  node_t                             owed_home_q     [EVICTION_ENTRIES];
+  logic       [EVICTION_ENTRIES-1:0] owed_free;
+  logic       [EVICTION_ENTRIES-1:0] owed_job;
 
   // ---------------------------------------------------------------------------
   // SELECTION
   // ---------------------------------------------------------------------------
-  logic                           snoop_found;
-  logic       [EVICT_INDEX_W-1:0] snoop_index;
-  logic       [     SOCKET_W-1:0] snoop_remote;
-  logic                           req_found;
-  logic       [EVICT_INDEX_W-1:0] req_index;
-  logic                           job_found;
-  logic                           done_found;
-  logic       [EVICT_INDEX_W-1:0] done_index;
+  logic                              snoop_found;
+  logic       [   EVICT_INDEX_W-1:0] snoop_index;
+  logic       [        SOCKET_W-1:0] snoop_remote;
+  logic                              req_found;
+  logic       [   EVICT_INDEX_W-1:0] req_index;
+  logic                              job_found;
+  logic                              done_found;
+  logic       [   EVICT_INDEX_W-1:0] done_index;
 
   // The ports rotate, so that no entry waits forever under backpressure. A
   // port that offered and was not taken starts at the same entry next cycle,
   // so its output holds until accepted.
-  logic       [EVICT_INDEX_W-1:0] snoop_pointer_q;
-  logic       [EVICT_INDEX_W-1:0] req_pointer_q;
-  logic       [EVICT_INDEX_W-1:0] job_pointer_q;
+  logic       [   EVICT_INDEX_W-1:0] snoop_pointer_q;
+  logic       [   EVICT_INDEX_W-1:0] req_pointer_q;
+  logic       [   EVICT_INDEX_W-1:0] job_pointer_q;
+
+  logic       [EVICTION_ENTRIES-1:0] snoop_want;
+  logic       [EVICTION_ENTRIES-1:0] req_want;
+  logic       [EVICTION_ENTRIES-1:0] job_want;
+
+  function automatic logic [EVICT_INDEX_W:0] lowest_entry(logic [EVICTION_ENTRIES-1:0] vec);
+    logic [EVICT_INDEX_W:0] result;
+    result = '0;
+    for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
+      if (vec[v]) begin
+        result = {1'b1, EVICT_INDEX_W'(v)};
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [EVICT_INDEX_W:0] rotate_entry(logic [EVICTION_ENTRIES-1:0] vec,
+                                                          logic [EVICT_INDEX_W-1:0] pointer);
+    logic [EVICTION_ENTRIES-1:0] upper;
+    upper = vec & ~((EVICTION_ENTRIES'(1) << pointer) - 1'b1);
+    return (|upper) ? lowest_entry(upper) : lowest_entry(vec);
+  endfunction
 
   always_comb begin
-    free_found  = 1'b0;
-    free_index  = '0;
-    snoop_found = 1'b0;
-    snoop_index = '0;
-    req_found   = 1'b0;
-    req_index   = '0;
-    job_found   = 1'b0;
-    job_index   = '0;
-    done_found  = 1'b0;
-    done_index  = '0;
-    for (int v = EVICT_ENTRIES - 1; v >= 0; v--) begin
+    free_found = 1'b0;
+    free_index = '0;
+    done_found = 1'b0;
+    done_index = '0;
+    for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
       free_vec[v] = entry_q[v].state == EV_FREE;
       active[v] = entry_q[v].state != EV_FREE;
       addr[v] = entry_q[v].addr;
@@ -153,6 +170,10 @@ module sfx_export_evict
       lent[v] = entry_q[v].taken;
       lendable[v] = entry_q[v].dirty && !entry_q[v].taken &&
                     (entry_q[v].state == EV_WB_REQ || entry_q[v].state == EV_GO_WAIT);
+      snoop_want[v] = entry_q[v].state == EV_SNOOP && |entry_q[v].send_mask;
+      req_want[v] = entry_q[v].state == EV_WB_REQ &&
+                    (!entry_q[v].taken || entry_q[v].req_offered) && !owed_q[v];
+      job_want[v] = entry_q[v].state == EV_WB_DATA || entry_q[v].state == EV_CANCEL || owed_job[v];
       if (entry_q[v].state == EV_FREE) begin
         free_found = 1'b1;
         free_index = EVICT_INDEX_W'(v);
@@ -162,26 +183,11 @@ module sfx_export_evict
         done_index = EVICT_INDEX_W'(v);
       end
     end
-    for (int n = EVICT_ENTRIES - 1; n >= 0; n--) begin
-      logic [EVICT_INDEX_W-1:0] k;
-      k = snoop_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_SNOOP && |entry_q[k].send_mask) begin
-        snoop_found = 1'b1;
-        snoop_index = k;
-      end
-      k = req_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_WB_REQ && (!entry_q[k].taken || entry_q[k].req_offered) &&
-          !owed_q[k]) begin
-        req_found = 1'b1;
-        req_index = k;
-      end
-      k = job_pointer_q + EVICT_INDEX_W'(n);
-      if (entry_q[k].state == EV_WB_DATA || entry_q[k].state == EV_CANCEL || owed_job[k]) begin
-        job_found = 1'b1;
-        job_index = k;
-      end
-    end
   end
+
+  assign {snoop_found, snoop_index} = rotate_entry(snoop_want, snoop_pointer_q);
+  assign {req_found, req_index}     = rotate_entry(req_want, req_pointer_q);
+  assign {job_found, job_index}     = rotate_entry(job_want, job_pointer_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -274,7 +280,7 @@ module sfx_export_evict
   // OWED CANCELS
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
       owed_job[v] = owed_go_q[v] && !owed_busy_q[v];
       owed_free[v] = entry_q[v].state == EV_GO_WAIT && entry_q[v].taken &&
                      !entry_q[v].lend_open &&
@@ -283,7 +289,7 @@ module sfx_export_evict
   end
 
   always_ff @(posedge clk) begin
-    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
       if (!rst_n) begin
         owed_q[v]      <= 1'b0;
         owed_go_q[v]   <= 1'b0;
@@ -314,8 +320,14 @@ module sfx_export_evict
   // ---------------------------------------------------------------------------
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
+  // the line address and home are loaded in the flops, not in the next state
+  logic [EVICTION_ENTRIES-1:0] create_load;
+  logic [EVICTION_ENTRIES-1:0] go_load;
+
   always_comb begin
-    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+    create_load = '0;
+    go_load     = '0;
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
       logic [PENDING_W-1:0] pending;
       entry_d[v] = entry_q[v];
       pending = entry_q[v].pending;
@@ -323,10 +335,16 @@ module sfx_export_evict
       unique case (entry_q[v].state)
         EV_FREE: begin
           if (create_valid && free_index == EVICT_INDEX_W'(v)) begin
-            entry_d[v]           = '0;
-            entry_d[v].state     = EV_SNOOP;
-            entry_d[v].addr      = create_addr;
-            entry_d[v].send_mask = create_entry.presence;
+            create_load[v]         = 1'b1;
+            entry_d[v].state       = EV_SNOOP;
+            entry_d[v].send_mask   = create_entry.presence;
+            entry_d[v].sent_mask   = '0;
+            entry_d[v].pending     = '0;
+            entry_d[v].beat0       = 1'b0;
+            entry_d[v].dirty       = 1'b0;
+            entry_d[v].taken       = 1'b0;
+            entry_d[v].lend_open   = 1'b0;
+            entry_d[v].req_offered = 1'b0;
           end
         end
 
@@ -374,7 +392,7 @@ module sfx_export_evict
 
         EV_GO_WAIT: begin
           if (go_ok && go_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
-            entry_d[v].home_node = go.src;
+            go_load[v] = 1'b1;
             entry_d[v].state = entry_q[v].taken ? EV_CANCEL : EV_WB_DATA;
           end else if (owed_free[v]) begin
             entry_d[v].state = EV_DONE;
@@ -419,11 +437,18 @@ module sfx_export_evict
   end
 
   always_ff @(posedge clk) begin
-    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
       if (!rst_n) begin
         entry_q[v].state <= EV_FREE;
       end else begin
         entry_q[v] <= entry_d[v];
+        if (create_load[v]) begin
+          entry_q[v].addr      <= create_addr;
+          entry_q[v].home_node <= '0;
+        end
+        if (go_load[v]) begin
+          entry_q[v].home_node <= go.src;
+        end
       end
     end
   end

@@ -2,7 +2,11 @@
 module sfx_export_filter_port
   import sfx_pkg::*;
   import sfx_export_pkg::*;
-(
+#(
+    parameter int FOREIGN_ENTRIES = sfx_pkg::XSNP_ENTRIES,
+    parameter int EVICTION_ENTRIES = sfx_pkg::EVICT_ENTRIES,
+    localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
     sfx_export_ctx_if.reader ctx,
@@ -22,7 +26,7 @@ module sfx_export_filter_port
 
   always_comb begin
     evict_free_count = '0;
-    for (int v = 0; v < EVICT_ENTRIES; v++) begin
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
       evict_free_count = evict_free_count + (EVICT_INDEX_W + 1)'(side.evict_free[v]);
     end
   end
@@ -90,14 +94,13 @@ module sfx_export_filter_port
     filter.req_addr = filter_ctx.addr;
     filter.req_way = filter_ctx.way;
     filter.req_pin = pin_of(side.sel[CTX_W-1:0]);
-    filter.req_entry = filter_ctx.entry;
+    filter.req_entry = '0;
     filter.req_entry.tag = filter_ctx.addr[LINE_W-1:FILTER_SET_W];
     filter.req_entry.presence = filter_ctx.left;
     filter.req_entry.valid = |filter_ctx.left;
+    filter.req_entry.owner_valid = filter_ctx.owner_valid && filter_ctx.sent_mask == '0;
+    filter.req_entry.owner = filter_ctx.owner;
     filter.req_entry.nru = 1'b1;
-    if (filter_ctx.sent_mask != '0) begin
-      filter.req_entry.owner_valid = 1'b0;
-    end
   end
 
   // no pin moves
@@ -115,14 +118,15 @@ module sfx_export_filter_port
 
   always_comb begin
     rsp_self = filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
-    side.rsp_mine = filter.rsp_valid && (rsp_self || filter.rsp_pin >= PIN_W'(PIN_XSNP_BASE));
+    side.rsp_mine = filter.rsp_valid && (rsp_self || (filter.rsp_pin >= PIN_W'(PIN_XSNP_BASE) &&
+        filter.rsp_pin < PIN_W'(PIN_XSNP_BASE + FOREIGN_ENTRIES)));
     side.rsp_ctx = rsp_self ? CTX_W'(filter.rsp_pin) :
         CTX_W'(IN_ENTRIES) + CTX_W'(filter.rsp_pin - PIN_W'(PIN_XSNP_BASE));
     side.rsp_evict_match = 1'b0;
     side.rsp_evict_index = '0;
     // An eviction whose data a snoop already took has nothing left to wait for.
     // It can still be active beside a newer eviction of the same line.
-    for (int v = EVICT_ENTRIES - 1; v >= 0; v--) begin
+    for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
       if (side.evict_active[v] && !side.evict_lent[v] &&
           side.evict_addr[v] == ctx.ctx[side.rsp_ctx].addr) begin
         side.rsp_evict_match = 1'b1;

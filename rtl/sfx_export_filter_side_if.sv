@@ -1,27 +1,31 @@
 // Between the export snoop contexts and their filter port.
-interface sfx_export_filter_side_if;
+interface sfx_export_filter_side_if #(
+    parameter int EVICTION_ENTRIES = sfx_pkg::EVICT_ENTRIES
+);
   import sfx_pkg::*;
   import sfx_export_pkg::*;
 
+  localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES);
+
   // CONTEXTS TO PORT
-  ctx_sel_t                       lookup_sel;
-  ctx_sel_t                       write_sel;
-  logic       [EVICT_ENTRIES-1:0] evict_free;
-  logic       [EVICT_ENTRIES-1:0] evict_active;
-  logic       [EVICT_ENTRIES-1:0] evict_lent;
-  line_addr_t                     evict_addr                            [EVICT_ENTRIES];
+  ctx_sel_t                          lookup_sel;
+  ctx_sel_t                          write_sel;
+  logic       [EVICTION_ENTRIES-1:0] evict_free;
+  logic       [EVICTION_ENTRIES-1:0] evict_active;
+  logic       [EVICTION_ENTRIES-1:0] evict_lent;
+  line_addr_t                        evict_addr                            [EVICTION_ENTRIES];
 
   // PORT TO CONTEXTS
-  logic                           accept;
-  logic                           write;
-  logic                           lookup;  // FOP_LOOKUP, else FOP_CHECK
-  ctx_sel_t                       sel;
-  logic                           rsp_mine;
-  logic       [        CTX_W-1:0] rsp_ctx;
-  logic                           rsp_evict_match;
-  logic       [EVICT_INDEX_W-1:0] rsp_evict_index;
-  presence_t                      rsp_holders;
-  logic                           evict_create;
+  logic                              accept;
+  logic                              write;
+  logic                              lookup;  // FOP_LOOKUP, else FOP_CHECK
+  ctx_sel_t                          sel;
+  logic                              rsp_mine;
+  logic       [           CTX_W-1:0] rsp_ctx;
+  logic                              rsp_evict_match;
+  logic       [   EVICT_INDEX_W-1:0] rsp_evict_index;
+  presence_t                         rsp_holders;
+  logic                              evict_create;
 
   modport contexts(
       output lookup_sel,

@@ -3,7 +3,8 @@ module sfx_export_link_port
   import sfx_pkg::*;
   import sfx_export_pkg::*;
 #(
-    parameter int SOCKETS = 2
+    parameter int SOCKETS         = 2,
+    parameter int FOREIGN_ENTRIES = sfx_pkg::XSNP_ENTRIES
 ) (
     input logic clk,
     input logic rst_n,
@@ -88,7 +89,7 @@ module sfx_export_link_port
       side.rsp_valid = 1'b1;
       side.rsp_index = CTX_W'(rsp_tag.index);
     end else if (link_rsp_in.valid && rsp_tag.space == TAG_SNP &&
-                 rsp_tag.index < ENTRY_W'(XSNP_ENTRIES)) begin
+                 int'(rsp_tag.index) < FOREIGN_ENTRIES) begin
       side.rsp_valid = 1'b1;
       side.rsp_index = CTX_W'(IN_ENTRIES) + CTX_W'(rsp_tag.index);
     end
@@ -101,7 +102,7 @@ module sfx_export_link_port
     // beat 1 only after beat 0, and each beat once
     side.dat_index = CTX_W'(IN_ENTRIES) + CTX_W'(dat_tag.index);
     side.dat_valid = link_dat_in.valid && dat_tag.space == TAG_SNP &&
-        dat_tag.index < ENTRY_W'(XSNP_ENTRIES) &&
+        int'(dat_tag.index) < FOREIGN_ENTRIES &&
         ctx.ctx[side.dat_index].state == CX_SNOOP && ctx.ctx[side.dat_index].pending != '0 &&
         link_dat_in.data.beat == ctx.ctx[side.dat_index].beat0;
 

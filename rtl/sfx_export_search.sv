@@ -2,30 +2,32 @@
 module sfx_export_search
   import sfx_pkg::*;
 #(
-    localparam int XSNP_INDEX_W  = $clog2(XSNP_ENTRIES),
-    localparam int EVICT_INDEX_W = $clog2(EVICT_ENTRIES)
+    parameter int FOREIGN_ENTRIES = sfx_pkg::XSNP_ENTRIES,
+    parameter int EVICTION_ENTRIES = sfx_pkg::EVICT_ENTRIES,
+    localparam int XSNP_INDEX_W = (FOREIGN_ENTRIES > 1) ? $clog2(FOREIGN_ENTRIES) : 1,
+    localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
     sfx_search_if.responder search,
 
-    input logic       [XSNP_ENTRIES-1:0] foreign_busy,
-    input line_addr_t                    foreign_addr        [XSNP_ENTRIES],
-    input logic                          foreign_create,
-    input line_addr_t                    foreign_create_addr,
-    input logic       [XSNP_INDEX_W-1:0] foreign_create_index,
-    input logic       [XSNP_ENTRIES-1:0] foreign_freed,
+    input logic       [FOREIGN_ENTRIES-1:0] foreign_busy,
+    input line_addr_t                       foreign_addr        [FOREIGN_ENTRIES],
+    input logic                             foreign_create,
+    input line_addr_t                       foreign_create_addr,
+    input logic       [   XSNP_INDEX_W-1:0] foreign_create_index,
+    input logic       [FOREIGN_ENTRIES-1:0] foreign_freed,
 
-    input logic       [EVICT_ENTRIES-1:0] evict_active,
-    input line_addr_t                     evict_addr         [EVICT_ENTRIES],
-    input logic                           evict_create,
-    input line_addr_t                     evict_create_addr,
-    input logic       [EVICT_INDEX_W-1:0] evict_create_index,
-    input logic                           evict_release_valid,
-    input logic       [EVICT_INDEX_W-1:0] evict_release_index
+    input logic       [EVICTION_ENTRIES-1:0] evict_active,
+    input line_addr_t                        evict_addr         [EVICTION_ENTRIES],
+    input logic                              evict_create,
+    input line_addr_t                        evict_create_addr,
+    input logic       [   EVICT_INDEX_W-1:0] evict_create_index,
+    input logic                              evict_release_valid,
+    input logic       [   EVICT_INDEX_W-1:0] evict_release_index
 );
 
-  localparam int RELEASES = XSNP_ENTRIES + EVICT_ENTRIES;
+  localparam int RELEASES = FOREIGN_ENTRIES + EVICTION_ENTRIES;
 
   logic                search_hit;
   tag_t                search_tag;
@@ -37,7 +39,7 @@ module sfx_export_search
   always_comb begin
     search_hit = 1'b0;
     search_tag = '0;
-    for (int v = EVICT_ENTRIES - 1; v >= 0; v--) begin
+    for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
       if (evict_active[v] && evict_addr[v] == search.req_addr) begin
         search_hit = 1'b1;
         search_tag = '{space: TAG_EVICT, index: ENTRY_W'(v)};
@@ -47,7 +49,7 @@ module sfx_export_search
       search_hit = 1'b1;
       search_tag = '{space: TAG_EVICT, index: ENTRY_W'(evict_create_index)};
     end
-    for (int j = XSNP_ENTRIES - 1; j >= 0; j--) begin
+    for (int j = FOREIGN_ENTRIES - 1; j >= 0; j--) begin
       if (foreign_busy[j] && foreign_addr[j] == search.req_addr) begin
         search_hit = 1'b1;
         search_tag = '{space: TAG_SNP, index: ENTRY_W'(j)};
@@ -79,9 +81,9 @@ module sfx_export_search
   // free by a few cycles. A parked request only searches again when woken.
   always_comb begin
     release_set = '0;
-    release_set[XSNP_ENTRIES-1:0] = foreign_freed;
+    release_set[FOREIGN_ENTRIES-1:0] = foreign_freed;
     if (evict_release_valid) begin
-      release_set[XSNP_ENTRIES+int'(evict_release_index)] = 1'b1;
+      release_set[FOREIGN_ENTRIES+int'(evict_release_index)] = 1'b1;
     end
     release_clear = '0;
     search.release_valid = 1'b0;
@@ -90,10 +92,10 @@ module sfx_export_search
       if (release_pending_q[r]) begin
         release_clear = RELEASES'(1) << r;
         search.release_valid = 1'b1;
-        search.release_tag = (r < XSNP_ENTRIES) ?
+        search.release_tag = (r < FOREIGN_ENTRIES) ?
         '{space: TAG_SNP, index: ENTRY_W'(r)}
         :
-        '{space: TAG_EVICT, index: ENTRY_W'(r - XSNP_ENTRIES)};
+        '{space: TAG_EVICT, index: ENTRY_W'(r - FOREIGN_ENTRIES)};
       end
     end
   end

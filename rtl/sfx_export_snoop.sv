@@ -3,8 +3,10 @@ module sfx_export_snoop
   import sfx_pkg::*;
   import sfx_export_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS          = 2,
+    parameter  int FOREIGN_ENTRIES  = sfx_pkg::XSNP_ENTRIES,
+    parameter  int EVICTION_ENTRIES = sfx_pkg::EVICT_ENTRIES,
+    localparam int LINKS            = SOCKETS - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,18 +29,59 @@ module sfx_export_snoop
     output err_event_t err
 );
 
-  localparam int XSNP_INDEX_W = $clog2(XSNP_ENTRIES);
+  localparam int CONTEXTS = IN_ENTRIES + FOREIGN_ENTRIES;
+  localparam int XSNP_INDEX_W = (FOREIGN_ENTRIES > 1) ? $clog2(FOREIGN_ENTRIES) : 1;
+  localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES);
+  localparam int BANK_INDEX_W = (XSNP_INDEX_W > EVICT_INDEX_W) ? XSNP_INDEX_W : EVICT_INDEX_W;
+  localparam int LINE_INDEX_W = BANK_INDEX_W + 1;  // {foreign, index} in the data buffer
+
+  // Tags carry a 6-bit index, the filter has a pin slot per foreign snoop
+  // entry and the eviction pointers wrap at a power of two.
+  if (FOREIGN_ENTRIES < 1 || FOREIGN_ENTRIES > PIN_SLOTS - PIN_XSNP_BASE ||
+      EVICTION_ENTRIES < 2 || EVICTION_ENTRIES > 2 ** ENTRY_W ||
+      EVICTION_ENTRIES != 2 ** EVICT_INDEX_W) begin : g_bad_size
+    $error(
+        "sfx_export_snoop: unsupported sizes FOREIGN_ENTRIES %0d, EVICTION_ENTRIES %0d",
+        FOREIGN_ENTRIES,
+        EVICTION_ENTRIES
+    );
+  end
 
   ctx_t ctx_q[CONTEXTS];
   ctx_t ctx_d[CONTEXTS];
 
   // the parts below see the contexts and their own side of each port
-  sfx_export_ctx_if ctx_view ();
-  sfx_export_filter_side_if filter_side ();
+  sfx_export_ctx_if #(.CONTEXTS(CONTEXTS)) ctx_view ();
+  sfx_export_filter_side_if #(.EVICTION_ENTRIES(EVICTION_ENTRIES)) filter_side ();
   sfx_export_link_side_if link_side ();
-  sfx_export_answer_side_if answer_side ();
+  sfx_export_answer_side_if #(
+      .EVICTION_ENTRIES(EVICTION_ENTRIES),
+      .LINE_INDEX_W(LINE_INDEX_W)
+  ) answer_side ();
 
   assign ctx_view.ctx = ctx_q;
+
+  function automatic ctx_sel_t lowest(logic [CONTEXTS-1:0] vec);
+    ctx_sel_t result;
+    result = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (vec[c]) begin
+        result = {1'b1, CTX_W'(c)};
+      end
+    end
+    return result;
+  endfunction
+
+  // The ports rotate among the contexts, so that no snoop waits forever.
+  function automatic ctx_sel_t rotate(logic [CONTEXTS-1:0] vec, logic [CTX_W-1:0] pointer);
+    logic [CONTEXTS-1:0] upper;
+    upper = vec & ~((CONTEXTS'(1) << pointer) - 1'b1);
+    return (|upper) ? lowest(upper) : lowest(vec);
+  endfunction
+
+  function automatic logic [CONTEXTS-1:0] decode(logic valid, logic [CTX_W-1:0] index);
+    return valid ? CONTEXTS'(1) << index : '0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // SOCKETS
@@ -64,50 +107,59 @@ module sfx_export_snoop
     end
   end
 
+  // holders behind a link that went down
+  presence_t remote_down;
+
+  always_comb begin
+    for (int j = 0; j < PRESENCE_W; j++) begin
+      remote_down[j] = !socket_usable[holder_socket(SOCKET_W'(j), cfg.socket_id)];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // EVICTIONS AND DATA
   // ---------------------------------------------------------------------------
-  logic                           evict_create;
+  logic                              evict_create;
   // the free flag is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           evict_free_found;
+  logic                              evict_free_found;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [EVICT_INDEX_W-1:0] evict_free_index;
-  logic       [EVICT_ENTRIES-1:0] evict_free_vec;
-  logic       [EVICT_ENTRIES-1:0] evict_active;
-  line_addr_t                     evict_addr                      [EVICT_ENTRIES];
-  logic       [EVICT_ENTRIES-1:0] evict_answered;
-  logic       [EVICT_ENTRIES-1:0] evict_lendable;
-  logic       [EVICT_ENTRIES-1:0] evict_lent;
-  logic                           take_valid;
-  logic       [EVICT_INDEX_W-1:0] take_index;
-  logic                           lend_done_valid;
-  logic       [EVICT_INDEX_W-1:0] lend_done_index;
-  logic                           evict_snoop_valid;
-  logic                           evict_snoop_ready;
-  link_msg_t                      evict_snoop;
-  logic                           evict_rsp_valid;
-  logic                           evict_rsp_ok;
-  logic                           evict_data_valid;
-  logic                           evict_data_ok;
-  logic                           evict_go_ok;
-  logic                           evict_job_valid;
-  logic                           evict_job_ready;
-  logic       [EVICT_INDEX_W-1:0] evict_job_index;
-  fab_dat_t                       evict_job_header;
-  logic                           evict_job_done;
-  logic                           evict_release_valid;
-  logic       [EVICT_INDEX_W-1:0] evict_release_index;
+  logic       [   EVICT_INDEX_W-1:0] evict_free_index;
+  logic       [EVICTION_ENTRIES-1:0] evict_free_vec;
+  logic       [EVICTION_ENTRIES-1:0] evict_active;
+  line_addr_t                        evict_addr                      [EVICTION_ENTRIES];
+  logic       [EVICTION_ENTRIES-1:0] evict_answered;
+  logic       [EVICTION_ENTRIES-1:0] evict_lendable;
+  logic       [EVICTION_ENTRIES-1:0] evict_lent;
+  logic                              take_valid;
+  logic       [   EVICT_INDEX_W-1:0] take_index;
+  logic                              lend_done_valid;
+  logic       [   EVICT_INDEX_W-1:0] lend_done_index;
+  logic                              evict_snoop_valid;
+  logic                              evict_snoop_ready;
+  link_msg_t                         evict_snoop;
+  logic                              evict_rsp_valid;
+  logic                              evict_rsp_ok;
+  logic                              evict_data_valid;
+  logic                              evict_data_ok;
+  logic                              evict_go_ok;
+  logic                              evict_job_valid;
+  logic                              evict_job_ready;
+  logic       [   EVICT_INDEX_W-1:0] evict_job_index;
+  fab_dat_t                          evict_job_header;
+  logic                              evict_job_done;
+  logic                              evict_release_valid;
+  logic       [   EVICT_INDEX_W-1:0] evict_release_index;
 
-  logic                           job_valid;
-  logic                           job_ready;
-  logic       [ LINE_INDEX_W-1:0] job_line;
-  logic       [          CTX_W:0] job_owner;  // {eviction, index}
-  fab_dat_t                       job_header;
-  logic                           done_valid;
-  logic       [          CTX_W:0] done_owner;
+  logic                              job_valid;
+  logic                              job_ready;
+  logic       [    LINE_INDEX_W-1:0] job_line;
+  logic       [             CTX_W:0] job_owner;  // {eviction, index}
+  fab_dat_t                          job_header;
+  logic                              done_valid;
+  logic       [             CTX_W:0] done_owner;
 
-  tag_t                           link_dat_tag;
+  tag_t                              link_dat_tag;
 
   assign fab_rsp_in.ready = 1'b1;
   assign link_dat_tag     = link_dat_in.data.tag;
@@ -115,7 +167,8 @@ module sfx_export_snoop
   assign evict_data_valid = link_dat_in.valid && link_dat_tag.space == TAG_EVICT;
 
   sfx_export_evict #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS         (SOCKETS),
+      .EVICTION_ENTRIES(EVICTION_ENTRIES)
   ) u_evict (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -168,7 +221,7 @@ module sfx_export_snoop
 
   assign foreign_data_ok = link_side.dat_valid;
   assign buffer_write = evict_data_ok || foreign_data_ok;
-  assign buffer_line = {link_dat_tag.space == TAG_SNP, link_dat_tag.index[EVICT_INDEX_W-1:0]};
+  assign buffer_line = {link_dat_tag.space == TAG_SNP, link_dat_tag.index[BANK_INDEX_W-1:0]};
 
   sfx_export_data #(
       .LINE_INDEX_W(LINE_INDEX_W),
@@ -203,6 +256,7 @@ module sfx_export_snoop
   logic [CONTEXTS-1:0] want_data;
   logic [CONTEXTS-1:0] want_report;
   logic [CONTEXTS-1:0] want_evict;
+  logic [EVICTION_ENTRIES-1:0] evict_released;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CONTEXTS-1:0] ctx_busy;
@@ -211,6 +265,11 @@ module sfx_export_snoop
   line_addr_t ctx_addr[CONTEXTS];
   logic [EVICT_INDEX_W-1:0] ctx_evict_index[CONTEXTS];
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // An eviction entry keeps its line until it is free again, so a waiter needs
+  // no address compare. Once its eviction has answered or freed, a waiter
+  // stays ready until it is served, even if the entry is taken again.
+  assign evict_released = ~evict_active | evict_answered;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -222,7 +281,7 @@ module sfx_export_snoop
                                                                    CX_ANSWER_BUSY}));
       ctx_evict_wait[c] = ctx_q[c].state == CX_EVICT_WAIT;
       ctx_addr[c] = ctx_q[c].addr;
-      ctx_evict_index[c] = ctx_q[c].evict_index;
+      ctx_evict_index[c] = ctx_q[c].evict_index[EVICT_INDEX_W-1:0];
       want_lookup[c] = ctx_q[c].state == CX_FILTER;
       want_write[c] = ctx_q[c].state == CX_WRITE;
       want_snoop[c] = ctx_q[c].state == CX_SNOOP && |ctx_q[c].send_mask;
@@ -230,10 +289,8 @@ module sfx_export_snoop
                        !(ctx_q[c].data && !ctx_q[c].poison && !ctx_q[c].force_miss);
       want_data[c] = ctx_q[c].state == CX_ANSWER_DATA;
       want_report[c] = ctx_q[c].state == CX_REPORT;
-      want_evict[c]  = ctx_q[c].state == CX_EVICT_WAIT &&
-                       (!evict_active[ctx_q[c].evict_index] ||
-                        evict_addr[ctx_q[c].evict_index] != ctx_q[c].addr ||
-                        evict_answered[ctx_q[c].evict_index]);
+      want_evict[c] = ctx_q[c].state == CX_EVICT_WAIT &&
+                      (ctx_q[c].evict_seen || evict_released[ctx_evict_index[c]]);
     end
   end
 
@@ -264,7 +321,7 @@ module sfx_export_snoop
   assign data_sel               = rotate(want_data, pointer_q[PORT_DATA]);
   assign report_sel             = rotate(want_report, pointer_q[PORT_REPORT]);
   assign evict_sel              = lowest(want_evict);
-  assign foreign_free_sel       = lowest(is_free & {{XSNP_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
+  assign foreign_free_sel       = lowest(is_free & {{FOREIGN_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
 
   // ---------------------------------------------------------------------------
   // ACCEPTANCE
@@ -311,7 +368,10 @@ module sfx_export_snoop
   assign rsp_evict_index          = filter_side.rsp_evict_index;
   assign evict_create             = filter_side.evict_create;
 
-  sfx_export_filter_port u_filter_port (
+  sfx_export_filter_port #(
+      .FOREIGN_ENTRIES (FOREIGN_ENTRIES),
+      .EVICTION_ENTRIES(EVICTION_ENTRIES)
+  ) u_filter_port (
       .clk   (clk),
       .rst_n (rst_n),
       .ctx   (ctx_view.reader),
@@ -344,7 +404,8 @@ module sfx_export_snoop
   assign self_data_index             = link_side.self_data_index;
 
   sfx_export_link_port #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS        (SOCKETS),
+      .FOREIGN_ENTRIES(FOREIGN_ENTRIES)
   ) u_link_port (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -382,9 +443,12 @@ module sfx_export_snoop
   assign job_owner                    = answer_side.job_owner;
   assign job_header                   = answer_side.job_header;
   assign take_valid                   = evict_take;
-  assign take_index                   = ctx_q[evict_sel[CTX_W-1:0]].evict_index;
+  assign take_index                   = ctx_evict_index[evict_sel[CTX_W-1:0]];
 
-  sfx_export_answer u_answer (
+  sfx_export_answer #(
+      .EVICTION_ENTRIES(EVICTION_ENTRIES),
+      .LINE_INDEX_W(LINE_INDEX_W)
+  ) u_answer (
       .ctx            (ctx_view.reader),
       .side           (answer_side.port),
       .fab_rsp_out    (fab_rsp_out),
@@ -424,39 +488,166 @@ module sfx_export_snoop
   end
 
   // ---------------------------------------------------------------------------
-  // CONTEXT UPDATE
+  // EVENTS
   // ---------------------------------------------------------------------------
-  logic [XSNP_ENTRIES-1:0] foreign_freed;
+  // Each event names one context. It is decoded once from its index, and what
+  // it writes is worked out once from that context's fields.
+  logic [CONTEXTS-1:0] accept_hit;
+  logic [CONTEXTS-1:0] lookup_hit;
+  logic [CONTEXTS-1:0] write_hit;
+  logic [CONTEXTS-1:0] rsp_hit;
+  logic [CONTEXTS-1:0] evict_hit;
+  logic [CONTEXTS-1:0] snoop_hit;
+  logic [CONTEXTS-1:0] link_rsp_hit;
+  logic [CONTEXTS-1:0] link_dat_hit;
+  logic [CONTEXTS-1:0] self_data_hit;
+  logic [CONTEXTS-1:0] answer_hit;
+  logic [CONTEXTS-1:0] data_hit;
+  logic [CONTEXTS-1:0] done_hit;
+  logic [CONTEXTS-1:0] report_hit;
+
+  assign accept_hit    = decode(accept, accept_ctx[CTX_W-1:0]);
+  assign lookup_hit    = decode(filter_accept && !filter_write, filter_sel);
+  assign write_hit     = decode(filter_accept && filter_write, filter_sel);
+  assign rsp_hit       = decode(rsp_mine, rsp_ctx);
+  assign evict_hit     = decode(evict_sel[CTX_W], evict_sel[CTX_W-1:0]);
+  assign snoop_hit     = decode(ctx_snoop && link_snp.ready, snoop_index);
+  assign link_rsp_hit  = decode(rsp_ctx_valid, rsp_ctx_index);
+  assign link_dat_hit  = decode(dat_ctx_valid, dat_ctx_index);
+  assign self_data_hit = decode(self_data_valid, self_data_index);
+  assign answer_hit    = decode(granted[PORT_ANSWER], answer_sel[CTX_W-1:0]);
+  assign data_hit      = decode(granted[PORT_DATA], data_sel[CTX_W-1:0]);
+  assign done_hit      = decode(done_valid && !done_owner[CTX_W], done_owner[CTX_W-1:0]);
+  assign report_hit    = decode(granted[PORT_REPORT], report_sel[CTX_W-1:0]);
+
+  // filter response
+  // both are read field by field
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t rsp_old;
+  ctx_t rsp_new;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rsp_self;
+
+  assign rsp_old  = ctx_q[rsp_ctx];
+  assign rsp_self = rsp_ctx < CTX_W'(IN_ENTRIES);
 
   always_comb begin
+    rsp_new             = rsp_old;
+    rsp_new.pinned      = filter.rsp_hit || filter.rsp_reserved;
+    rsp_new.way         = filter.rsp_way;
+    rsp_new.owner_valid = filter.rsp_hit && filter.rsp_entry.owner_valid;
+    rsp_new.owner       = filter.rsp_hit ? filter.rsp_entry.owner : '0;
+    // The eviction already invalidated every holder, so the lookup after
+    // the answer only keeps a way for the line. An eviction of the line
+    // can still hold its dirty data after the reserving line's write
+    // replaced the tag, so a miss looks for it too.
+    if (rsp_old.lookup_after) begin
+      rsp_new.state   = (filter.rsp_hit || filter.rsp_reserved) ? CX_REPORT : CX_RETRY;
+      rsp_new.backoff = '1;
+    end else if ((filter.rsp_evicting || !filter.rsp_hit) && rsp_evict_match &&
+                 !rsp_old.evict_done) begin
+      rsp_new.state       = CX_EVICT_WAIT;
+      rsp_new.evict_index = ENTRY_W'(rsp_evict_index);
+    end else if (rsp_self && !filter.rsp_hit && !filter.rsp_reserved) begin
+      rsp_new.state   = CX_RETRY;
+      rsp_new.backoff = '1;
+    end else begin
+      rsp_new.left = rsp_holders;
+      if (rsp_old.op == FSNP_INV) begin
+        rsp_new.send_mask = rsp_holders;
+      end else if (filter.rsp_hit && filter.rsp_entry.owner_valid) begin
+        rsp_new.send_mask = presence_t'(1) << filter.rsp_entry.owner;
+      end else begin
+        rsp_new.send_mask = '0;
+      end
+      if (rsp_new.send_mask != '0) begin
+        rsp_new.state = CX_SNOOP;
+      end else begin
+        rsp_new.state = (!rsp_self && rsp_new.pinned) ? CX_WRITE : CX_ANSWER;
+      end
+    end
+  end
+
+  // snoop progress: masks of the holder each event clears
+  presence_t snoop_bit;
+  logic      rsp_poison;
+  presence_t rsp_clear;
+  logic      dat_last;
+  logic      dat_poison;
+  presence_t dat_clear;
+  logic      self_poison;
+  presence_t self_clear;
+
+  always_comb begin
+    snoop_bit  = presence_t'(1) << snoop_remote;
+
+    rsp_poison = link_rsp_in.data.op == OP_W'(LRSP_SNP_POISON);
+    rsp_clear  = '0;
+    if (link_rsp_in.data.op == OP_W'(LRSP_SNP_I)) begin
+      rsp_clear[remote_index(link_rsp_in.data.socket, cfg.socket_id)] = 1'b1;
+    end
+
+    dat_last   = link_dat_in.data.beat;
+    dat_poison = link_dat_in.data.meta == DMETA_POISON;
+    dat_clear  = '0;
+    if (link_dat_in.data.meta == DMETA_SNP_I) begin
+      dat_clear[remote_index(link_dat_in.data.socket, cfg.socket_id)] = 1'b1;
+    end
+
+    self_poison = self_snoop_data.data.meta == DMETA_POISON;
+    self_clear  = '0;
+    if (self_snoop_data.data.meta == DMETA_SNP_I && ctx_q[self_data_index].op == FSNP_SHARED) begin
+      self_clear[ctx_q[self_data_index].owner] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT UPDATE
+  // ---------------------------------------------------------------------------
+  logic [FOREIGN_ENTRIES-1:0] foreign_freed;
+  logic [       CONTEXTS-1:0] accept_load;  // snoop fields of a new snoop
+  logic [       CONTEXTS-1:0] rsp_load;  // hit entry fields of a filter response
+
+  // Fields that one event writes are loaded in the flops below, so the
+  // next-state logic of every context carries its control state only.
+  always_comb begin
     foreign_freed = '0;
+    accept_load   = '0;
+    rsp_load      = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       logic self;
       logic [PENDING_W-1:0] pending;
-      logic [CTX_W-1:0] index;
       logic finish;
       self = c < IN_ENTRIES;
-      index = CTX_W'(c);
       ctx_d[c] = ctx_q[c];
+      ctx_d[c].evict_seen = want_evict[c];
       pending = ctx_q[c].pending;
       finish = 1'b0;
 
       unique case (ctx_q[c].state)
         CX_FREE: begin
-          if (accept && accept_ctx[CTX_W-1:0] == index) begin
-            ctx_d[c]            = '0;
-            ctx_d[c].op         = fab_snp_in.data.op;
-            ctx_d[c].addr       = fab_snp_in.data.addr;
-            ctx_d[c].home_node  = fab_snp_in.data.home_node;
-            ctx_d[c].home_tag   = fab_snp_in.data.home_tag;
-            ctx_d[c].force_miss = !filter_ready;
-            ctx_d[c].poison     = cfg.isolated;
-            ctx_d[c].state      = (!filter_ready || cfg.isolated) ? CX_ANSWER : CX_FILTER;
+          if (accept_hit[c]) begin
+            accept_load[c]        = 1'b1;
+            ctx_d[c].force_miss   = !filter_ready;
+            ctx_d[c].poison       = cfg.isolated;
+            ctx_d[c].pinned       = 1'b0;
+            ctx_d[c].send_mask    = '0;
+            ctx_d[c].sent_mask    = '0;
+            ctx_d[c].pending      = '0;
+            ctx_d[c].left         = '0;
+            ctx_d[c].data         = 1'b0;
+            ctx_d[c].beat0        = 1'b0;
+            ctx_d[c].evict_done   = 1'b0;
+            ctx_d[c].evict_data   = 1'b0;
+            ctx_d[c].checked      = 1'b0;
+            ctx_d[c].lookup_after = 1'b0;
+            ctx_d[c].backoff      = '0;
+            ctx_d[c].state        = (!filter_ready || cfg.isolated) ? CX_ANSWER : CX_FILTER;
           end
         end
 
         CX_FILTER: begin
-          if (filter_accept && !filter_write && filter_sel[CTX_W-1:0] == index) begin
+          if (lookup_hit[c]) begin
             ctx_d[c].state   = CX_FILTER_WAIT;
             ctx_d[c].checked = self && !filter_lookup;
           end
@@ -470,44 +661,18 @@ module sfx_export_snoop
         end
 
         CX_FILTER_WAIT: begin
-          if (rsp_mine && rsp_ctx == index) begin
-            ctx_d[c].pinned = filter.rsp_hit || filter.rsp_reserved;
-            ctx_d[c].way    = filter.rsp_way;
-            ctx_d[c].entry  = filter.rsp_hit ? filter.rsp_entry : '0;
-            // The eviction already invalidated every holder, so the lookup after
-            // the answer only keeps a way for the line. An eviction of the line
-            // can still hold its dirty data after the reserving line's write
-            // replaced the tag, so a miss looks for it too.
-            if (ctx_q[c].lookup_after) begin
-              ctx_d[c].state   = (filter.rsp_hit || filter.rsp_reserved) ? CX_REPORT : CX_RETRY;
-              ctx_d[c].backoff = '1;
-            end else if ((filter.rsp_evicting || !filter.rsp_hit) && rsp_evict_match &&
-                         !ctx_q[c].evict_done) begin
-              ctx_d[c].state       = CX_EVICT_WAIT;
-              ctx_d[c].evict_index = rsp_evict_index;
-            end else if (self && !filter.rsp_hit && !filter.rsp_reserved) begin
-              ctx_d[c].state   = CX_RETRY;
-              ctx_d[c].backoff = '1;
-            end else begin
-              ctx_d[c].left = rsp_holders;
-              if (ctx_q[c].op == FSNP_INV) begin
-                ctx_d[c].send_mask = rsp_holders;
-              end else if (filter.rsp_hit && filter.rsp_entry.owner_valid) begin
-                ctx_d[c].send_mask = presence_t'(1) << filter.rsp_entry.owner;
-              end else begin
-                ctx_d[c].send_mask = '0;
-              end
-              if (ctx_d[c].send_mask != '0) begin
-                ctx_d[c].state = CX_SNOOP;
-              end else begin
-                ctx_d[c].state = (!self && ctx_d[c].pinned) ? CX_WRITE : CX_ANSWER;
-              end
-            end
+          if (rsp_hit[c]) begin
+            rsp_load[c]        = 1'b1;
+            ctx_d[c].state     = rsp_new.state;
+            ctx_d[c].pinned    = rsp_new.pinned;
+            ctx_d[c].left      = rsp_new.left;
+            ctx_d[c].send_mask = rsp_new.send_mask;
+            ctx_d[c].backoff   = rsp_new.backoff;
           end
         end
 
         CX_EVICT_WAIT: begin
-          if (evict_sel[CTX_W] && evict_sel[CTX_W-1:0] == index) begin
+          if (evict_hit[c]) begin
             ctx_d[c].evict_done   = 1'b1;
             ctx_d[c].evict_data   = evict_take;
             ctx_d[c].left         = '0;
@@ -519,47 +684,44 @@ module sfx_export_snoop
         end
 
         CX_SNOOP: begin
-          if (ctx_snoop && snoop_index == index && link_snp.ready) begin
-            ctx_d[c].send_mask[snoop_remote] = 1'b0;
-            ctx_d[c].sent_mask[snoop_remote] = 1'b1;
+          if (snoop_hit[c]) begin
+            ctx_d[c].send_mask = ctx_d[c].send_mask & ~snoop_bit;
+            ctx_d[c].sent_mask = ctx_d[c].sent_mask | snoop_bit;
             pending = pending + 1'b1;
           end
-          if (rsp_ctx_valid && rsp_ctx_index == index) begin
+          if (link_rsp_hit[c]) begin
             pending = pending - 1'b1;
-            if (link_rsp_in.data.op == OP_W'(LRSP_SNP_I)) begin
-              ctx_d[c].left[remote_index(link_rsp_in.data.socket, cfg.socket_id)] = 1'b0;
-            end
-            if (link_rsp_in.data.op == OP_W'(LRSP_SNP_POISON)) begin
+            ctx_d[c].left = ctx_d[c].left & ~rsp_clear;
+            if (rsp_poison) begin
               ctx_d[c].poison = 1'b1;
             end
           end
-          if (dat_ctx_valid && dat_ctx_index == index) begin
+          if (link_dat_hit[c]) begin
             ctx_d[c].beat0 = 1'b1;
-            if (link_dat_in.data.beat) begin
+            if (dat_last) begin
               pending = pending - 1'b1;
               ctx_d[c].data = 1'b1;
-              if (link_dat_in.data.meta == DMETA_POISON) begin
+              if (dat_poison) begin
                 ctx_d[c].poison = 1'b1;
-              end else if (link_dat_in.data.meta == DMETA_SNP_I) begin
-                ctx_d[c].left[remote_index(link_dat_in.data.socket, cfg.socket_id)] = 1'b0;
+              end else begin
+                ctx_d[c].left = ctx_d[c].left & ~dat_clear;
               end
             end
           end
-          if (self_data_valid && self_data_index == index) begin
+          if (self_data_hit[c]) begin
             pending = pending - 1'b1;
             ctx_d[c].data = 1'b1;
-            if (self_snoop_data.data.meta == DMETA_POISON) begin
+            if (self_poison) begin
               ctx_d[c].poison = 1'b1;
-            end else if (self_snoop_data.data.meta == DMETA_SNP_I && ctx_q[c].op == FSNP_SHARED) begin
-              ctx_d[c].left[ctx_q[c].entry.owner] = 1'b0;
+            end else begin
+              ctx_d[c].left = ctx_d[c].left & ~self_clear;
             end
           end
           // Holders behind a link that went down answer poisoned. A snoop to such a
           // holder is withdrawn from the link port even while stalled.
           for (int j = 0; j < PRESENCE_W; j++) begin
-            if (!socket_usable[holder_socket(
-                    SOCKET_W'(j), cfg.socket_id
-                )] && (ctx_q[c].send_mask[j] || (ctx_q[c].sent_mask[j] && pending != '0))) begin
+            if (remote_down[j] &&
+                (ctx_q[c].send_mask[j] || (ctx_q[c].sent_mask[j] && pending != '0))) begin
               ctx_d[c].send_mask[j] = 1'b0;
               ctx_d[c].poison = 1'b1;
               pending = '0;
@@ -575,7 +737,7 @@ module sfx_export_snoop
         end
 
         CX_WRITE: begin
-          if (filter_accept && filter_write && filter_sel[CTX_W-1:0] == index) begin
+          if (write_hit[c]) begin
             ctx_d[c].state = CX_ANSWER;
           end
         end
@@ -586,28 +748,27 @@ module sfx_export_snoop
             ctx_d[c].state = CX_ANSWER_DATA;
           end else if (self && ctx_q[c].data && !ctx_q[c].poison) begin
             ctx_d[c].state = CX_REPORT;
-          end else if (answer_sel[CTX_W] && answer_sel[CTX_W-1:0] == index &&
-                       fab_rsp_out.ready) begin
+          end else if (answer_hit[c]) begin
             ctx_d[c].state = !self ? CX_FREE : ctx_q[c].lookup_after ? CX_FILTER : CX_REPORT;
             finish = !self;
           end
         end
 
         CX_ANSWER_DATA: begin
-          if (data_sel[CTX_W] && data_sel[CTX_W-1:0] == index && job_ready) begin
+          if (data_hit[c]) begin
             ctx_d[c].state = CX_ANSWER_BUSY;
           end
         end
 
         CX_ANSWER_BUSY: begin
-          if (done_valid && !done_owner[CTX_W] && done_owner[CTX_W-1:0] == index) begin
+          if (done_hit[c]) begin
             ctx_d[c].state = !self ? CX_FREE : ctx_q[c].lookup_after ? CX_FILTER : CX_REPORT;
             finish = !self;
           end
         end
 
         CX_REPORT: begin
-          if (report_sel[CTX_W-1:0] == index && self_snoop_done.ready) begin
+          if (report_hit[c]) begin
             ctx_d[c].state = CX_FREE;
           end
         end
@@ -627,6 +788,22 @@ module sfx_export_snoop
         ctx_q[c].state <= CX_FREE;
       end else begin
         ctx_q[c] <= ctx_d[c];
+        if (accept_load[c]) begin
+          ctx_q[c].op          <= fab_snp_in.data.op;
+          ctx_q[c].addr        <= fab_snp_in.data.addr;
+          ctx_q[c].home_node   <= fab_snp_in.data.home_node;
+          ctx_q[c].home_tag    <= fab_snp_in.data.home_tag;
+          ctx_q[c].way         <= '0;
+          ctx_q[c].owner_valid <= 1'b0;
+          ctx_q[c].owner       <= '0;
+          ctx_q[c].evict_index <= '0;
+        end
+        if (rsp_load[c]) begin
+          ctx_q[c].way         <= rsp_new.way;
+          ctx_q[c].owner_valid <= rsp_new.owner_valid;
+          ctx_q[c].owner       <= rsp_new.owner;
+          ctx_q[c].evict_index <= rsp_new.evict_index;
+        end
       end
     end
   end
@@ -634,15 +811,18 @@ module sfx_export_snoop
   // ---------------------------------------------------------------------------
   // SEARCH RESPONDER
   // ---------------------------------------------------------------------------
-  logic       [XSNP_ENTRIES-1:0] foreign_busy;
-  line_addr_t                    foreign_addr [XSNP_ENTRIES];
+  logic       [FOREIGN_ENTRIES-1:0] foreign_busy;
+  line_addr_t                       foreign_addr [FOREIGN_ENTRIES];
 
-  for (genvar j = 0; j < XSNP_ENTRIES; j++) begin : g_foreign
+  for (genvar j = 0; j < FOREIGN_ENTRIES; j++) begin : g_foreign
     assign foreign_busy[j] = ctx_q[IN_ENTRIES+j].state != CX_FREE;
     assign foreign_addr[j] = ctx_q[IN_ENTRIES+j].addr;
   end
 
-  sfx_export_search u_search (
+  sfx_export_search #(
+      .FOREIGN_ENTRIES (FOREIGN_ENTRIES),
+      .EVICTION_ENTRIES(EVICTION_ENTRIES)
+  ) u_search (
       .clk                 (clk),
       .rst_n               (rst_n),
       .search              (search),

@@ -2,8 +2,10 @@
 module sfx_export_snoop_unit
   import sfx_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS          = 2,
+    parameter  int FOREIGN_ENTRIES  = XSNP_ENTRIES,
+    parameter  int EVICTION_ENTRIES = EVICT_ENTRIES,
+    localparam int LINKS            = SOCKETS - 1
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -140,7 +142,9 @@ module sfx_export_snoop_unit
   assign self_snoop_data_ready = self_snoop_data.ready;
 
   sfx_export_snoop #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS         (SOCKETS),
+      .FOREIGN_ENTRIES (FOREIGN_ENTRIES),
+      .EVICTION_ENTRIES(EVICTION_ENTRIES)
   ) u_unit (
       .clk(clk),
       .rst_n(rst_n),
