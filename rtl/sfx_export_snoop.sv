@@ -297,7 +297,8 @@ module sfx_export_snoop
   ctx_sel_t answer_sel;
   ctx_sel_t data_sel;
   ctx_sel_t report_sel;
-  ctx_sel_t evict_sel;
+  ctx_sel_t evict_pick;
+  ctx_sel_t evict_sel;  // served this cycle, picked in the last one
   ctx_sel_t foreign_free_sel;
 
   typedef enum int {
@@ -315,13 +316,24 @@ module sfx_export_snoop
   logic [CTX_W-1:0] granted_index[PORTS];
 
   assign filter_side.lookup_sel = rotate(want_lookup, pointer_q[PORT_FILTER]);
-  assign filter_side.write_sel  = rotate(want_write, pointer_q[PORT_FILTER]);
-  assign link_side.snoop_sel    = rotate(want_snoop, pointer_q[PORT_SNOOP]);
-  assign answer_sel             = rotate(want_answer, pointer_q[PORT_ANSWER]);
-  assign data_sel               = rotate(want_data, pointer_q[PORT_DATA]);
-  assign report_sel             = rotate(want_report, pointer_q[PORT_REPORT]);
-  assign evict_sel              = lowest(want_evict);
-  assign foreign_free_sel       = lowest(is_free & {{FOREIGN_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
+  assign filter_side.write_sel = rotate(want_write, pointer_q[PORT_FILTER]);
+  assign link_side.snoop_sel = rotate(want_snoop, pointer_q[PORT_SNOOP]);
+  assign answer_sel = rotate(want_answer, pointer_q[PORT_ANSWER]);
+  assign data_sel = rotate(want_data, pointer_q[PORT_DATA]);
+  assign report_sel = rotate(want_report, pointer_q[PORT_REPORT]);
+  assign evict_pick = lowest(want_evict & ~decode(evict_sel[CTX_W], evict_sel[CTX_W-1:0]));
+  assign foreign_free_sel = lowest(is_free & {{FOREIGN_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
+
+  // A waiter is picked one cycle before it is served, which keeps the pick
+  // out of the eviction take and the context update. It stays in its waiting
+  // state until served, so the next pick leaves it out.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evict_sel <= '0;
+    end else begin
+      evict_sel <= evict_pick;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ACCEPTANCE
