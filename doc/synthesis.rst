@@ -387,12 +387,8 @@ flop to flop:
 and the remote snoop pointers and end at its filter and search request ports
 (-446 ps and -332 ps).
 
-Units not run:
-
-- ``sfx_export_snoop``: not started. Its flattened netlist is larger than the
-  inbound tracker's, and in the full-size duo run of the same flow the ABC
-  mapping of its module alone had run for more than 2 hours, far beyond
-  the 40 minutes allowed for one unit here.
+The export snoop engine was run after the changes of its own section
+below, which also gives its figures.
 
 Ten worst setup endpoints
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -569,6 +565,241 @@ when it left the FIFO it revived a retired entry. An agent that reused a tag
 made two entries match and the OR of their indices named a third entry.
 Beats are now checked against the beats already taken from the agent, and the
 lowest matching entry is taken, so both cases are logged as errors instead.
+
+Export snoop engine
+~~~~~~~~~~~~~~~~~~~
+
+The export snoop engine holds 80 contexts (64 self-snoops indexed by inbound
+entry and 16 foreign snoops) and 32 eviction entries. In the first version
+every context evaluated every event in its own next-state logic, and every
+context that waited on an eviction compared the eviction's line with its
+own through a 32-way multiplexer each cycle. The duo build with that
+version did not get through ABC mapping.
+
+We changed the following and kept every entry count, feature and throughput
+of the specification:
+
+- Each event that names one context is decoded once from its index: snoop
+  acceptance, filter grant and response, link snoop grant, holder response
+  and data, self-snoop data, answer, data job, data done, report and
+  eviction service. What a filter response writes is worked out once from
+  the responding context and the response. The decoded bit only selects the
+  context that takes it.
+- The line address, opcode, home node and home tag are loaded into their
+  flops by the acceptance, and the hit way, owner and eviction index by the
+  filter response. A context's next-state logic carries only its control
+  state (state, masks, pending count, holders left, flags and backoff).
+- An eviction entry keeps its line until it is free again, so a waiter no
+  longer compares lines. It becomes ready when its entry has answered or is
+  free, and it stays ready until it is served.
+- The waiter to serve is picked one cycle ahead, and the pick leaves out the
+  waiter being served. This takes the choice out of the path through the
+  eviction take into the context and eviction entry flops.
+- The eviction entries pick their snoop, WbReq and data job with a rotating
+  mask instead of a loop that indexed the entries from the pointer.
+
+The loaded fields stay in flops and not in a 1R1W RAM wrapper. Each of
+them is read by more than one port (the home node and tag by the answer,
+data job and report ports, the line address by five ports and by the bound
+checker), and the wrapper keeps arrays of up to 4,096 bits in flops. A RAM
+copy per reader would therefore add flops and a registered pick to each
+port without removing a multiplexer.
+
+The foreign snoop entry count and the eviction entry count are the
+parameters ``FOREIGN_ENTRIES`` and ``EVICTION_ENTRIES`` of
+``sfx_export_snoop``, passed on to its parts. The defaults are
+``XSNP_ENTRIES`` (16) and ``EVICT_ENTRIES`` (32) of ``sfx_pkg``, the only
+shipped sizes. Elaboration stops on a foreign count above the filter's
+foreign pin slots, or on an eviction count that is not a power of two from
+2 to 64.
+
+Size
+^^^^
+
+The counts below come from ``syn/size.tcl`` and ``syn/size_report.py`` with
+``SIZE_TOP=sfx_export_snoop_unit``, ``--unit-parent sfx_export_snoop_unit``
+and ``--allow-toplevel-iface-ports`` added to the slang call in a copy of
+``syn/size.tcl``, so that the unit top elaborates. They are generic cells,
+as in the ``make size`` table above, which was taken on an older commit with
+the unit inside the duo build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - part
+     - first version (1287ff6)
+     - events decoded once (2426065)
+     - eviction pick ahead
+   * - ``sfx_export_snoop`` own logic
+     - 176,566
+     - 52,792
+     - 52,903
+   * - ``sfx_export_evict``
+     - 24,477
+     - 20,704
+     - 20,702
+   * - ``sfx_export_answer``
+     - 18,591
+     - 18,591
+     - 18,591
+   * - ``sfx_export_filter_port``
+     - 11,513
+     - 11,518
+     - 11,518
+   * - ``sfx_export_search``
+     - 6,329
+     - 6,316
+     - 6,316
+   * - ``sfx_export_link_port``
+     - 4,874
+     - 4,874
+     - 4,874
+   * - ``sfx_export_data``
+     - 3,476
+     - 3,476
+     - 3,476
+   * - unit total
+     - 245,826
+     - 118,271
+     - 118,380
+   * - flops in the total
+     - 16,028
+     - 13,293
+     - 13,301
+
+Timing
+^^^^^^
+
+The unit was run as ``syn/run_synth.sh synth syn/config_sfx_export_snoop.mk``
+with ``NUM_CORES=2`` and the set-up of the unit timing above. The first
+version was not run, because in the full-size duo run its module alone had
+been in ABC mapping for more than 2 hours, so it has no figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - RTL
+     - cells
+     - area (um\ :sup:`2`)
+     - setup WC (ps)
+     - hold BC (ps)
+     - failing setup endpoints
+     - Yosys run time
+   * - first version (1287ff6)
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - over 2 hours in ABC
+   * - events decoded once (2426065)
+     - 151,467
+     - 18,634
+     - -399.7
+     - -12.8
+     - 1,896
+     - 27 minutes
+   * - eviction pick ahead
+     - 150,875
+     - 18,660
+     - -294.6
+     - -12.8
+     - 1,514
+     - 31 minutes
+
+The run times include ABC mapping and were taken on a shared machine with
+about three times as many jobs as cores. In the second run
+``syn/report_synth.py`` stopped at an endpoint listed as failing with a
+slack that prints as 0.0 ps (below zero before rounding), so the figures of
+that row were read from ``sfx_timing.rpt`` and ``synth_stat.txt``.
+
+At 2426065 two groups of flop-to-flop paths failed: 123 endpoints from the
+eviction entries into the context flops (worst -156.1 ps) and 64 within the
+eviction entries (-152.4 ps). Both ran from an eviction entry's state
+through the choice of the waiter to serve, its eviction index and line and
+the take into the flops. With the pick a cycle ahead no flop-to-flop path
+fails, and the worst one has +295.6 ps (the served waiter to an eviction
+entry).
+
+The failing setup endpoints that are left all start or end at a port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 15
+
+   * - start and end
+     - endpoints
+     - worst (ps)
+   * - ``filter.rsp_pin`` to the context flops and the lookup count
+     - 1,264
+     - -105.8
+   * - ``link_dat_in`` to ``err``
+     - 45
+     - -294.6
+   * - context flops and port pointers to ``link_snp``, ``filter.req_*``,
+       ``fab_rsp_out`` and ``self_snoop_done`` data
+     - 203
+     - -170.8
+   * - ``link_dat_in`` to the eviction entries
+     - 2
+     - -31.7
+
+These were not changed. The filter drives ``rsp_pin`` from a flop, so in
+the bridge the first group passes if that flop's clock-to-output and the
+wire stay below 394 ps. The ``err`` group is the unit's error output, which
+is left as it is. The output paths spend up to 1,338 ps inside the unit. A registered filter
+request was built and, with the rest unchanged, stopped ``random_writeback``
+(seed 707) on the filter checker's ``a_count_range`` (way 11 count below
+zero at cycle 25,805), which was not traced to its cause, so it is not part
+of the design. The output paths are therefore only timed in a full duo run.
+
+The 256 failing hold endpoints are the link data bits that go from the
+``link_dat_in`` port straight to the write data pins of the data buffer
+macros (-12.8 ps at BC with the 30 ps minimum input delay). Hold is not
+repaired before placement, so they are left to the layout flow.
+
+Ten worst setup endpoints, slack in ps at WC, start point, then end point.
+
+Events decoded once (2426065)::
+
+   -399.7  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[61]
+   -393.0  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[51]
+   -385.7  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[55]
+   -385.7  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[56]
+   -384.7  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[21]
+   -384.4  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[59]
+   -384.4  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[32]
+   -384.4  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[38]
+   -384.4  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[40]
+   -384.4  u_unit.pointer_q[1][1]$_DFFE_PP_ -> link_snp_data[45]
+
+Eviction pick ahead::
+
+   -294.6  link_dat_in_data[260] -> err[48]
+   -294.6  link_dat_in_data[260] -> err[50]
+   -279.5  link_dat_in_data[260] -> err[0]
+   -279.5  link_dat_in_data[260] -> err[10]
+   -279.5  link_dat_in_data[260] -> err[11]
+   -279.5  link_dat_in_data[260] -> err[12]
+   -279.5  link_dat_in_data[260] -> err[13]
+   -279.5  link_dat_in_data[260] -> err[14]
+   -279.5  link_dat_in_data[260] -> err[15]
+   -279.5  link_dat_in_data[260] -> err[16]
+
+Ten worst hold endpoints at BC, the same in both runs::
+
+   -12.8  link_dat_in_data[0] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[0]
+   -12.8  link_dat_in_data[10] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[10]
+   -12.8  link_dat_in_data[11] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[11]
+   -12.8  link_dat_in_data[12] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[12]
+   -12.8  link_dat_in_data[13] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[13]
+   -12.8  link_dat_in_data[14] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[14]
+   -12.8  link_dat_in_data[15] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[15]
+   -12.8  link_dat_in_data[16] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[16]
+   -12.8  link_dat_in_data[17] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[17]
+   -12.8  link_dat_in_data[18] -> u_unit.u_data.u_buffer.g_macro.g_column[0].g_128x64.u_macro/wdata_in[18]
 
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~
