@@ -610,8 +610,10 @@ parameters ``FOREIGN_ENTRIES`` and ``EVICTION_ENTRIES`` of
 ``sfx_export_snoop``, passed on to its parts. The defaults are
 ``XSNP_ENTRIES`` (16) and ``EVICT_ENTRIES`` (32) of ``sfx_pkg``, the only
 shipped sizes. Elaboration stops on a foreign count above the filter's
-foreign pin slots, or on an eviction count that is not a power of two from
-2 to 64.
+foreign pin slots, on an eviction count that is not a power of two, and on
+sizes that would make the data buffer (two beats for each entry of the
+larger pool, in each of the two pools) other than 64 or 128 rows deep, the
+depths that the RAM wrapper maps to a macro.
 
 Size
 ^^^^

@@ -35,11 +35,12 @@ module sfx_export_snoop
   localparam int BANK_INDEX_W = (XSNP_INDEX_W > EVICT_INDEX_W) ? XSNP_INDEX_W : EVICT_INDEX_W;
   localparam int LINE_INDEX_W = BANK_INDEX_W + 1;  // {foreign, index} in the data buffer
 
-  // Tags carry a 6-bit index, the filter has a pin slot per foreign snoop
-  // entry and the eviction pointers wrap at a power of two.
+  // The filter has a pin slot per foreign snoop entry, the eviction pointers
+  // wrap at a power of two and the data buffer (two beats per line, a line
+  // per entry of either pool) must be 64 or 128 rows, the RAM macro depths.
   if (FOREIGN_ENTRIES < 1 || FOREIGN_ENTRIES > PIN_SLOTS - PIN_XSNP_BASE ||
-      EVICTION_ENTRIES < 2 || EVICTION_ENTRIES > 2 ** ENTRY_W ||
-      EVICTION_ENTRIES != 2 ** EVICT_INDEX_W) begin : g_bad_size
+      EVICTION_ENTRIES < 2 || EVICTION_ENTRIES != 2 ** EVICT_INDEX_W ||
+      !(LINE_INDEX_W inside {5, 6})) begin : g_bad_size
     $error(
         "sfx_export_snoop: unsupported sizes FOREIGN_ENTRIES %0d, EVICTION_ENTRIES %0d",
         FOREIGN_ENTRIES,
