@@ -752,10 +752,14 @@ These were not changed. The filter drives ``rsp_pin`` from a flop, so in
 the bridge the first group passes if that flop's clock-to-output and the
 wire stay below 394 ps. The ``err`` group is the unit's error output, which
 is left as it is. The output paths spend up to 1,338 ps inside the unit. A registered filter
-request was built and, with the rest unchanged, stopped ``random_writeback``
-(seed 707) on the filter checker's ``a_count_range`` (way 11 count below
-zero at cycle 25,805), which was not traced to its cause, so it is not part
-of the design. The output paths are therefore only timed in a full duo run.
+request was built (picked a cycle ahead, held until taken, one request per
+cycle). With it ``random_writeback`` (seed 707) stops at cycle 25,805 on the
+filter checker's ``a_count_range``. In socket 1 an inbound writeback check
+(pin 19) and a foreign snoop (pin 107) had both pinned the same valid entry
+(set 21, way 11), which the crossing rules allow, and both wrote it invalid,
+so the way's valid count was decremented twice. The registered request is
+left out until the filter counts such writes once, and the output paths
+are only timed in a full duo run.
 
 The 256 failing hold endpoints are the link data bits that go from the
 ``link_dat_in`` port straight to the write data pins of the data buffer
