@@ -600,8 +600,8 @@ of the specification:
 
 The loaded fields stay in flops and not in a 1R1W RAM wrapper. Each of
 them is read by more than one port (the home node and tag by the answer,
-data job and report ports, the line address by five ports and by the bound
-checker), and the wrapper keeps arrays of up to 4,096 bits in flops. A RAM
+data job and report ports, the line address by the filter, link, answer and
+search ports and by the bound checker), and the wrapper keeps arrays of up to 4,096 bits in flops. A RAM
 copy per reader would therefore add flops and a registered pick to each
 port without removing a multiplexer.
 
@@ -611,8 +611,7 @@ parameters ``FOREIGN_ENTRIES`` and ``EVICTION_ENTRIES`` of
 ``XSNP_ENTRIES`` (16) and ``EVICT_ENTRIES`` (32) of ``sfx_pkg``, the only
 shipped sizes. Elaboration stops on a foreign count above the filter's
 foreign pin slots, on an eviction count that is not a power of two, and on
-sizes that would make the data buffer (two beats for each entry of the
-larger pool, in each of the two pools) other than 64 or 128 rows deep, the
+sizes for which the data buffer would not be 64 or 128 rows deep, the
 depths that the RAM wrapper maps to a macro.
 
 Size
