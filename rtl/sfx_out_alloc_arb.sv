@@ -14,46 +14,45 @@ module sfx_out_alloc_arb
 
   logic [REQUESTER_W-1:0] pointer;
   logic [15:0] grant_count;
-  logic [REQUESTERS-1:0] rotated;
-  logic [REQUESTER_W-1:0] rotated_index;
-  logic rotated_found;
+  logic [REQUESTERS-1:0] upper_mask;
+  logic [REQUESTERS-1:0] upper;
+  logic [REQUESTERS-1:0] upper_first;
+  logic [REQUESTERS-1:0] request_first;
+  logic [REQUESTERS-1:0] pick;
   logic quantum_done;
   logic compensate;
 
   // PRIORITY ORDER
-  // The request vector is rotated so that a fixed priority encoder serves the
-  // ring, as in the thesis; the offset is added back to the encoder output.
+  // The requester at the pointer has the highest priority, then pointer+1
+  // and so on around the ring. The lowest request at or above the pointer
+  // wins, else the lowest request overall. Both one-hot picks come straight
+  // from the request vector, so the pop does not wait for an index adder.
   always_comb begin
     for (int i = 0; i < REQUESTERS; i++) begin
-      rotated[i] = request[REQUESTER_W'(i)+pointer];
+      upper_mask[i] = REQUESTER_W'(i) >= pointer;
     end
   end
 
+  assign upper = request & upper_mask;
+  assign upper_first = upper & ~(upper - 1'b1);
+  assign request_first = request & ~(request - 1'b1);
+  assign pick = (|upper) ? upper_first : request_first;
+
+  assign grant_valid = enable && |request;
+  assign grant = enable ? pick : '0;
+
   always_comb begin
-    rotated_found = 1'b0;
-    rotated_index = '0;
-    for (int i = REQUESTERS - 1; i >= 0; i--) begin
-      if (rotated[i]) begin
-        rotated_found = 1'b1;
-        rotated_index = REQUESTER_W'(i);
-      end
+    grant_index = '0;
+    for (int i = 0; i < REQUESTERS; i++) begin
+      if (pick[i]) grant_index = grant_index | REQUESTER_W'(i);
     end
-  end
-
-  assign grant_valid = enable && rotated_found;
-  assign grant_index = rotated_index + pointer;
-
-  always_comb begin
-    grant = '0;
-    if (grant_valid) grant[grant_index] = 1'b1;
   end
 
   // ROTATION
   // Rotating priority with compensation, after the rotation compensation
   // rule of the thesis The Microcode Level Timeslicing Processor Architecture
-  // (section 5.2). The requester at the pointer has the highest priority,
-  // then pointer+1 and so on around the ring. The pointer advances by one
-  // position at the end of a cycle in which either of these holds:
+  // (section 5.2). The pointer advances by one position at the end of a
+  // cycle in which either of these holds:
   //   - the grant count reaches rotate_quantum, and the count restarts;
   //   - the requester at the pointer has no request (compensation).
   // When both hold in one cycle the pointer still moves by one position. A

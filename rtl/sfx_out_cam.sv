@@ -12,12 +12,12 @@ module sfx_out_cam
     output out_index_t               alloc_index,
     input  logic       [ENTRIES-1:0] snoop_mask,
     input  line_addr_t               snoop_addr,
+    output logic       [ENTRIES-1:0] snoop_match,
     output logic                     snoop_hit,
     output out_index_t               snoop_index
 );
 
   logic [ENTRIES-1:0] alloc_match;
-  logic [ENTRIES-1:0] snoop_match;
 
   // COMPARE
   always_comb begin

@@ -57,7 +57,7 @@ module sfx_out_entry_ctrl
     input logic [ENTRIES-1:0] link_hold,   // buffer read by the link data engine
 
     output logic                    info_write [ENTRIES],
-    output logic      [ENTRIES-1:0] entry_touch,           // entry may change at this edge
+    output logic      [ENTRIES-1:0] entry_touch,           // entry may change, input events aside
     output out_info_t               info_next,
     output out_ctrl_t               ctrl_next  [ENTRIES]
 );
@@ -107,12 +107,13 @@ module sfx_out_entry_ctrl
 
   // CLOCK REQUESTS
   // Taken from the decoded events and the drain conditions rather than from
-  // a compare of the next state, which would sit behind every event.
+  // a compare of the next state, which would sit behind every event. The
+  // events of the input ports (CompAck, writeback data, link responses and
+  // data) request the clock at the top from their raw entry index.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       entry_touch[e] = retire_hit[e] || handover_hit[e] || alloc_hit[e] || join_hit[e] ||
-          owner_hit[e] || take_hit[e] || comp_ack_hit[e] || wb_push_hit[e] || wb_pop_hit[e] ||
-          link_rsp_hit[e] || link_dat_hit[e] || link_req_pick_hit[e] || link_rsp_pick_hit[e] ||
+          owner_hit[e] || take_hit[e] || wb_pop_hit[e] || link_req_pick_hit[e] || link_rsp_pick_hit[e] ||
           fab_rsp_pick_hit[e] || fab_dat_done_hit[e] || link_dat_done_hit[e] ||
           (dead[e] && !link_hold[e]) ||
           (snoop_dead[e] && !link_hold[e] && ctrl_q[e].snoop_pending);

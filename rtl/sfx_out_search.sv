@@ -12,8 +12,10 @@ module sfx_out_search
     input  out_ctrl_t                ctrl_q     [ENTRIES],
     output logic       [ENTRIES-1:0] snoop_mask,
     output line_addr_t               snoop_addr,
-    input  logic                     snoop_hit,
+    input  logic       [ENTRIES-1:0] snoop_match,
     input  out_index_t               snoop_index,
+
+    input logic [ENTRIES-1:0] pull_hit,  // pull acting on the entry in this cycle
 
     input logic       retire_valid,
     input out_index_t retire_entry,
@@ -27,9 +29,16 @@ module sfx_out_search
     sfx_search_if.responder search
 );
 
-  out_state_e hit_state;
-  logic hit_stale;
+  logic [ENTRIES-1:0] take_hit;
+  logic [ENTRIES-1:0] fresh;
+  logic [ENTRIES-1:0] class_busy;
+  logic [ENTRIES-1:0] class_data;
+  logic [ENTRIES-1:0] class_sent;
+  logic found_busy;
+  logic found_data;
+  logic found_sent;
   search_state_e state;
+  logic take_now;
 
   // WRITEBACK OWNERS
   // Only the active writeback of a line answers. Read entries and parked
@@ -41,27 +50,57 @@ module sfx_out_search
   end
 
   assign snoop_addr = search.req_addr;
-  assign hit_state  = ctrl_q[snoop_index].state;
-  assign hit_stale  = ctrl_q[snoop_index].stale;
+
+  // ANSWER CLASS OF EVERY ENTRY
+  // The take is applied one cycle after the search, so the class reflects
+  // the events that act in the search cycle. A take still in flight counts
+  // as stale, and a pull in this cycle counts as already sent, because the
+  // take would reach the entry after the pull.
+  assign take_hit   = ENTRIES'(take_valid) << take_entry;
 
   always_comb begin
-    state = SRCH_NONE;
-    if (snoop_hit) begin
-      case (hit_state)
-        OS_WB_GO, OS_WB_DATA_WAIT: state = SRCH_BUSY;
-        OS_WB_ISSUE, OS_WB_PULL_WAIT: state = hit_stale ? SRCH_NONE : SRCH_DATA;
-        OS_WB_SEND, OS_WB_COMP_WAIT: state = hit_stale ? SRCH_NONE : SRCH_SENT;
-        default: state = SRCH_NONE;
-      endcase
+    for (int e = 0; e < ENTRIES; e++) begin
+      fresh[e] = !ctrl_q[e].stale && !take_hit[e];
+      class_busy[e] = ctrl_q[e].state == OS_WB_GO || ctrl_q[e].state == OS_WB_DATA_WAIT;
+      class_data[e] = fresh[e] && !pull_hit[e] &&
+          (ctrl_q[e].state == OS_WB_ISSUE || ctrl_q[e].state == OS_WB_PULL_WAIT);
+      class_sent[e] = fresh[e] &&
+          (ctrl_q[e].state == OS_WB_SEND || ctrl_q[e].state == OS_WB_COMP_WAIT ||
+           (ctrl_q[e].state == OS_WB_PULL_WAIT && pull_hit[e]));
     end
   end
 
-  // TAKE
-  assign take_valid  = search.req_valid && search.req_take && state == SRCH_DATA;
-  assign take_entry  = snoop_index;
-  assign take_socket = search.req_socket;
-  assign take_tag    = search.req_tag;
-  assign take_meta   = search.req_meta;
+  // At most one writeback owner matches, so each class is a plain OR.
+  assign found_busy = |(snoop_match & class_busy);
+  assign found_data = |(snoop_match & class_data);
+  assign found_sent = |(snoop_match & class_sent);
+
+  always_comb begin
+    if (found_busy) state = SRCH_BUSY;
+    else if (found_data) state = SRCH_DATA;
+    else if (found_sent) state = SRCH_SENT;
+    else state = SRCH_NONE;
+  end
+
+  // TAKE, APPLIED NEXT CYCLE
+  assign take_now = search.req_valid && search.req_take && found_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_valid <= 1'b0;
+    end else begin
+      take_valid <= take_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_now) begin
+      take_entry  <= snoop_index;
+      take_socket <= search.req_socket;
+      take_tag    <= search.req_tag;
+      take_meta   <= search.req_meta;
+    end
+  end
 
   // ANSWER, NEXT CYCLE
   always_ff @(posedge clk) begin

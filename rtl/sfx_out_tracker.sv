@@ -50,6 +50,8 @@ module sfx_out_tracker
   logic [ENTRIES-1:0] entry_active;
   logic [ENTRIES-1:0] entry_next_valid;
   logic [ENTRIES-1:0] entry_touch;
+  logic [ENTRIES-1:0] port_touch;
+  logic [ENTRIES-1:0] wb_waiting;
   logic [ENTRIES-1:0] dead;
   logic [ENTRIES-1:0] snoop_dead;
   logic [MAX_LINKS-1:0] usable;
@@ -81,8 +83,12 @@ module sfx_out_tracker
   // SEARCH
   logic [ENTRIES-1:0] snoop_mask;
   line_addr_t snoop_addr;
+  logic [ENTRIES-1:0] snoop_match;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic snoop_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_index_t snoop_index;
+  logic [ENTRIES-1:0] pull_hit;
   logic take_valid;
   out_index_t take_entry;
   socket_t take_socket;
@@ -181,7 +187,8 @@ module sfx_out_tracker
 
     // A group's clock must run for reset and for every edge that changes one
     // of its entries.
-    assign group_req[g] = !rst_n || |entry_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES];
+    assign group_req[g] = !rst_n ||
+        |(entry_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES] | port_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES]);
   end
 
   for (genvar g = USED_GROUPS; g < GROUPS; g++) begin : g_empty_group
@@ -195,6 +202,7 @@ module sfx_out_tracker
       entry_free[e] = ctrl_q[e].state == OS_FREE;
       entry_active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
       entry_next_valid[e] = ctrl_q[e].next_valid;
+      wb_waiting[e] = ctrl_q[e].state == OS_WB_DATA_WAIT;
       dead[e] = !entry_free[e] &&
           (cfg.isolated || !link_ok(usable, cfg.socket_id, info_q[e].home, SOCKETS));
       snoop_dead[e] = cfg.isolated ||
@@ -255,6 +263,7 @@ module sfx_out_tracker
       .alloc_index(cam_index),
       .snoop_mask (snoop_mask),
       .snoop_addr (snoop_addr),
+      .snoop_match(snoop_match),
       .snoop_hit  (snoop_hit),
       .snoop_index(snoop_index)
   );
@@ -265,11 +274,14 @@ module sfx_out_tracker
   // One entry retires per cycle, so the allocation stage has a single
   // retirement and hand-over to account for. The entry is chosen one cycle
   // before it retires, and the allocation of the choosing cycle may join its
-  // wake list, so that allocation is applied to the chosen list here.
+  // wake list, so that allocation is applied to the chosen list here. An
+  // entry with a take in flight is skipped, because it may have drained to
+  // the done state in the search cycle and owes the snoop data from now on.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending &&
-          !(retire.valid && retire.entry == OUT_INDEX_W'(e));
+          !(retire.valid && retire.entry == OUT_INDEX_W'(e)) &&
+          !(take_valid && take_entry == OUT_INDEX_W'(e));
     end
   end
 
@@ -365,6 +377,17 @@ module sfx_out_tracker
 
   assign link_dat_valid = link_dat_in.valid && link_dat_ok;
   assign link_dat_bad = link_dat_in.valid && !link_dat_ok;
+
+  assign pull_hit = ENTRIES'(link_rsp_valid && link_rsp_in.data.op == LRSP_WB_PULL) << link_rsp_entry;
+
+  // CLOCK REQUESTS OF THE INPUT PORTS
+  // Taken from the raw entry index of each input rather than from its state
+  // check, to keep the entry state mux off the path from the ports to the
+  // clock gates. A refused message only runs one clock for a cycle.
+  assign port_touch = (ENTRIES'(fab_rsp_in.valid) << fab_rsp_tag.index) |
+      (ENTRIES'(link_rsp_in.valid) << link_rsp_entry) |
+      (ENTRIES'(link_dat_in.valid) << link_dat_entry) |
+      (fab_dat_in.valid ? wb_waiting : '0);
 
   // ---------------------------------------------------------------------------
   // ENTRY CONTROL
@@ -544,8 +567,9 @@ module sfx_out_tracker
       .ctrl_q      (ctrl_q),
       .snoop_mask  (snoop_mask),
       .snoop_addr  (snoop_addr),
-      .snoop_hit   (snoop_hit),
+      .snoop_match (snoop_match),
       .snoop_index (snoop_index),
+      .pull_hit    (pull_hit),
       .retire_valid(retire.valid),
       .retire_entry(retire.entry),
       .take_valid  (take_valid),

@@ -524,6 +524,10 @@ module tb_out_tracker;
       allowed[SRCH_NONE] = 1'b1;
     end else if (x.pulled && x.pull_cycle < c) begin
       allowed[SRCH_SENT] = 1'b1;
+    end else if (x.pulled && x.pull_cycle == c) begin
+      // a pull in the search cycle may act before or after the search
+      allowed[SRCH_DATA] = 1'b1;
+      allowed[SRCH_SENT] = 1'b1;
     end else if (x.wb_req_seen) begin
       allowed[SRCH_DATA] = 1'b1;
     end else if (x.wb_data_sent) begin
