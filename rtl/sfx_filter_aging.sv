@@ -1,24 +1,27 @@
 // Sharer filter NRU aging: clears the nru bits of a set whose unpinned ways are all recently used.
 module sfx_filter_aging
   import sfx_pkg::*;
-(
+#(
+    parameter  int SETS  = FILTER_SETS,
+    localparam int SET_W = $clog2(SETS)
+) (
     input logic clk,
     input logic rst_n,
     input logic ready,  // reset sweep finished
 
     // REQUEST FROM THE SELECT STAGE
-    input logic                    commit,
-    input logic                    age_request,
-    input logic [FILTER_SET_W-1:0] s2_set,
+    input logic             commit,
+    input logic             age_request,
+    input logic [SET_W-1:0] s2_set,
 
     // ARRAY USE
-    input  logic                    acc_valid,
-    input  logic                    acc_write,
-    input  logic [FILTER_SET_W-1:0] acc_set,
-    input  logic                    queue_busy,  // the write queue holds an entry
-    output logic                    age_read,
-    output logic                    age_write,
-    output logic [FILTER_SET_W-1:0] age_set_q
+    input  logic             acc_valid,
+    input  logic             acc_write,
+    input  logic [SET_W-1:0] acc_set,
+    input  logic             queue_busy,  // the write queue holds an entry
+    output logic             age_read,
+    output logic             age_write,
+    output logic [SET_W-1:0] age_set_q
 );
 
   typedef enum logic [1:0] {

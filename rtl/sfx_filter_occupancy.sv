@@ -1,7 +1,9 @@
 // Valid-entry counts and retention state of the sharer filter ways.
 module sfx_filter_occupancy
   import sfx_pkg::*;
-(
+#(
+    parameter int SETS = FILTER_SETS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -23,7 +25,7 @@ module sfx_filter_occupancy
     output logic [FILTER_WAYS-1:0] way_entering  // goes to retention at the next edge
 );
 
-  localparam int COUNT_W = FILTER_SET_W + 1;
+  localparam int COUNT_W = $clog2(SETS) + 1;
 
   typedef enum logic [1:0] {
     WAY_AWAKE    = 2'd0,

@@ -2,31 +2,36 @@
 module sfx_filter_pin_table
   import sfx_pkg::*;
 #(
-    parameter int READ_PORTS = 5
+    parameter  int READ_PORTS = 4,
+    parameter  int SETS       = FILTER_SETS,
+    localparam int SET_W      = $clog2(SETS),
+    localparam int LINE_TAG_W = LINE_W - SET_W
 ) (
     input logic clk,
     input logic rst_n,
 
     // SET PROBE
-    input  logic [FILTER_SET_W-1:0] probe_set,
-    output logic [ FILTER_WAYS-1:0] probe_pinned,
-    output logic [ FILTER_WAYS-1:0] probe_stale,   // reserved over a valid line not yet replaced
+    input  logic [      SET_W-1:0] probe_set,
+    output logic [FILTER_WAYS-1:0] probe_pinned,
+    output logic [FILTER_WAYS-1:0] probe_stale,   // reserved over a valid line not yet replaced
 
-    // SLOT READ PORTS
-    input  logic [       PIN_W-1:0] read_pin     [READ_PORTS],
-    output logic                    read_valid   [READ_PORTS],
-    output logic [FILTER_SET_W-1:0] read_set     [READ_PORTS],
-    output logic [FILTER_WAY_W-1:0] read_way     [READ_PORTS],
-    output logic [FILTER_TAG_W-1:0] read_tag     [READ_PORTS],
-    output logic                    read_occupied[READ_PORTS],
-    output logic                    read_stale   [READ_PORTS],
+    // SLOT VALID READS
+    input  logic [PIN_W-1:0] read_pin  [READ_PORTS],
+    output logic             read_valid[READ_PORTS],
+
+    // SLOT READ OF A CHECKED WRITE
+    input  logic [       PIN_W-1:0] check_pin,
+    output logic [       SET_W-1:0] check_set,
+    output logic [FILTER_WAY_W-1:0] check_way,
+    output logic [  LINE_TAG_W-1:0] check_tag,
+    output logic                    check_occupied,
 
     // PIN FROM A LOOKUP OR CHECK
     input logic                    commit_valid,
     input logic [       PIN_W-1:0] commit_pin,
-    input logic [FILTER_SET_W-1:0] commit_set,
+    input logic [       SET_W-1:0] commit_set,
     input logic [FILTER_WAY_W-1:0] commit_way,
-    input logic [FILTER_TAG_W-1:0] commit_tag,
+    input logic [  LINE_TAG_W-1:0] commit_tag,
     input logic                    commit_occupied,  // way held a valid entry
     input logic                    commit_stale,
 
@@ -35,10 +40,11 @@ module sfx_filter_pin_table
     input logic [PIN_W-1:0] release_pin,
 
     // MOVE, OR DROP WHEN move_drop IS SET
-    input logic             move_valid,
-    input logic             move_drop,
-    input logic [PIN_W-1:0] move_from,
-    input logic [PIN_W-1:0] move_to,
+    input  logic             move_valid,
+    input  logic             move_drop,
+    input  logic [PIN_W-1:0] move_from,
+    input  logic [PIN_W-1:0] move_to,
+    output logic             move_from_stale,
 
     output logic [FILTER_WAYS-1:0] way_pinned  // in any set
 );
@@ -47,37 +53,56 @@ module sfx_filter_pin_table
   // SLOTS
   // ---------------------------------------------------------------------------
   logic [PIN_SLOTS-1:0] slot_valid;
-  logic [FILTER_SET_W-1:0] slot_set[PIN_SLOTS];
+  logic [SET_W-1:0] slot_set[PIN_SLOTS];
   logic [FILTER_WAY_W-1:0] slot_way[PIN_SLOTS];
-  logic [FILTER_TAG_W-1:0] slot_tag[PIN_SLOTS];
+  logic [LINE_TAG_W-1:0] slot_tag[PIN_SLOTS];
   logic [PIN_SLOTS-1:0] slot_occupied;  // way held a valid entry when pinned
   logic [PIN_SLOTS-1:0] slot_stale;  // reserved over a valid line, RAM tag is that line's
 
   // ---------------------------------------------------------------------------
+  // EVENT DECODE
+  // ---------------------------------------------------------------------------
+  // Each event names one slot, so it is decoded once and every slot reads
+  // its own bit. The reads select with the same one-hot vectors.
+  function automatic logic [PIN_SLOTS-1:0] decode(logic valid, logic [PIN_W-1:0] pin);
+    return PIN_SLOTS'(valid) << pin;
+  endfunction
+
+  logic [PIN_SLOTS-1:0] commit_hit;
+  logic [PIN_SLOTS-1:0] release_hit;
+  logic [PIN_SLOTS-1:0] from_hit;
+  logic [PIN_SLOTS-1:0] to_hit;
+  logic [PIN_SLOTS-1:0] from_select;
+  logic [PIN_SLOTS-1:0] check_select;
+
+  assign commit_hit   = decode(commit_valid, commit_pin);
+  assign release_hit  = decode(release_valid, release_pin);
+  assign from_select  = decode(1'b1, move_from);
+  assign from_hit     = move_valid ? from_select : '0;
+  assign to_hit       = decode(move_valid && !move_drop, move_to);
+  assign check_select = decode(1'b1, check_pin);
+
+  // ---------------------------------------------------------------------------
   // MOVE SOURCE
   // ---------------------------------------------------------------------------
-  logic [FILTER_SET_W-1:0] from_set;
+  logic [SET_W-1:0] from_set;
   logic [FILTER_WAY_W-1:0] from_way;
-  logic [FILTER_TAG_W-1:0] from_tag;
+  logic [LINE_TAG_W-1:0] from_tag;
   logic from_occupied;
-  logic from_stale;
 
   always_comb begin
-    from_set      = '0;
-    from_way      = '0;
-    from_tag      = '0;
-    from_occupied = 1'b0;
-    from_stale    = 1'b0;
+    from_set = '0;
+    from_way = '0;
+    from_tag = '0;
     for (int s = 0; s < PIN_SLOTS; s++) begin
-      if (move_from == PIN_W'(s)) begin
-        from_set      = slot_set[s];
-        from_way      = slot_way[s];
-        from_tag      = slot_tag[s];
-        from_occupied = slot_occupied[s];
-        from_stale    = slot_stale[s];
-      end
+      from_set = from_set | (from_select[s] ? slot_set[s] : '0);
+      from_way = from_way | (from_select[s] ? slot_way[s] : '0);
+      from_tag = from_tag | (from_select[s] ? slot_tag[s] : '0);
     end
   end
+
+  assign from_occupied   = |(from_select & slot_occupied);
+  assign move_from_stale = |(from_select & slot_stale);
 
   // ---------------------------------------------------------------------------
   // SLOT UPDATE
@@ -88,30 +113,20 @@ module sfx_filter_pin_table
     if (!rst_n) begin
       slot_valid <= '0;
     end else begin
-      for (int s = 0; s < PIN_SLOTS; s++) begin
-        if ((release_valid && release_pin == PIN_W'(s)) || (move_valid && move_from == PIN_W'(s))) begin
-          slot_valid[s] <= 1'b0;
-        end
-        if (move_valid && !move_drop && move_to == PIN_W'(s)) begin
-          slot_valid[s] <= 1'b1;
-        end
-        if (commit_valid && commit_pin == PIN_W'(s)) begin
-          slot_valid[s] <= 1'b1;
-        end
-      end
+      slot_valid <= (slot_valid & ~release_hit & ~from_hit) | to_hit | commit_hit;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < PIN_SLOTS; s++) begin
-      if (move_valid && !move_drop && move_to == PIN_W'(s)) begin
+      if (to_hit[s]) begin
         slot_set[s]      <= from_set;
         slot_way[s]      <= from_way;
         slot_tag[s]      <= from_tag;
         slot_occupied[s] <= from_occupied;
-        slot_stale[s]    <= from_stale;
+        slot_stale[s]    <= move_from_stale;
       end
-      if (commit_valid && commit_pin == PIN_W'(s)) begin
+      if (commit_hit[s]) begin
         slot_set[s]      <= commit_set;
         slot_way[s]      <= commit_way;
         slot_tag[s]      <= commit_tag;
@@ -126,50 +141,47 @@ module sfx_filter_pin_table
   // ---------------------------------------------------------------------------
   // Only the set is compared. A stale slot marks the way whose RAM tag still
   // belongs to the displaced line, which is the only line that can match there.
+  logic [FILTER_WAYS-1:0] slot_way_hot[PIN_SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < PIN_SLOTS; s++) begin
+      slot_way_hot[s] = slot_valid[s] ? (FILTER_WAYS'(1) << slot_way[s]) : '0;
+    end
+  end
+
   always_comb begin
     probe_pinned = '0;
     probe_stale  = '0;
+    way_pinned   = '0;
     for (int s = 0; s < PIN_SLOTS; s++) begin
-      if (slot_valid[s] && slot_set[s] == probe_set) begin
-        probe_pinned[slot_way[s]] = 1'b1;
-        if (slot_stale[s]) begin
-          probe_stale[slot_way[s]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    way_pinned = '0;
-    for (int s = 0; s < PIN_SLOTS; s++) begin
-      if (slot_valid[s]) begin
-        way_pinned[slot_way[s]] = 1'b1;
+      way_pinned = way_pinned | slot_way_hot[s];
+      if (slot_set[s] == probe_set) begin
+        probe_pinned = probe_pinned | slot_way_hot[s];
+        probe_stale  = probe_stale | (slot_stale[s] ? slot_way_hot[s] : '0);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // READ PORTS
+  // READS
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
-      read_valid[p]    = 1'b0;
-      read_set[p]      = '0;
-      read_way[p]      = '0;
-      read_tag[p]      = '0;
-      read_occupied[p] = 1'b0;
-      read_stale[p]    = 1'b0;
-      for (int s = 0; s < PIN_SLOTS; s++) begin
-        if (read_pin[p] == PIN_W'(s)) begin
-          read_valid[p]    = slot_valid[s];
-          read_set[p]      = slot_set[s];
-          read_way[p]      = slot_way[s];
-          read_tag[p]      = slot_tag[s];
-          read_occupied[p] = slot_occupied[s];
-          read_stale[p]    = slot_stale[s];
-        end
-      end
+      read_valid[p] = |(decode(1'b1, read_pin[p]) & slot_valid);
     end
   end
+
+  always_comb begin
+    check_set = '0;
+    check_way = '0;
+    check_tag = '0;
+    for (int s = 0; s < PIN_SLOTS; s++) begin
+      check_set = check_set | (check_select[s] ? slot_set[s] : '0);
+      check_way = check_way | (check_select[s] ? slot_way[s] : '0);
+      check_tag = check_tag | (check_select[s] ? slot_tag[s] : '0);
+    end
+  end
+
+  assign check_occupied = |(check_select & slot_occupied);
 
 endmodule

@@ -1,7 +1,11 @@
 // Sharer filter response stage, driven to both clients, which pick theirs by pin.
 module sfx_filter_response
   import sfx_pkg::*;
-(
+#(
+    parameter int SETS = FILTER_SETS,
+    localparam int SET_W = $clog2(SETS),
+    localparam int LINE_TAG_W = LINE_W - SET_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -9,9 +13,10 @@ module sfx_filter_response
     input logic                             s2_valid,
     input logic                             s2_answer,       // a client access that was not dropped
     input logic          [       PIN_W-1:0] s2_pin,
-    input logic          [FILTER_SET_W-1:0] s2_set,
-    input logic          [FILTER_TAG_W-1:0] s2_tag,
+    input logic          [       SET_W-1:0] s2_set,
+    input logic          [  LINE_TAG_W-1:0] s2_tag,
     input filter_entry_t                    chosen_entry,
+    input logic          [  LINE_TAG_W-1:0] chosen_tag,      // with the set, the victim's line
     input logic                             sel_hit,
     input logic                             sel_reserved,
     input logic                             sel_all_pinned,
@@ -38,7 +43,7 @@ module sfx_filter_response
 
   always_comb begin
     reserved_entry     = '0;
-    reserved_entry.tag = s2_tag;
+    reserved_entry.tag = s2_tag[LINE_TAG_W-1-:FILTER_TAG_W];
   end
 
   always_ff @(posedge clk) begin
@@ -59,7 +64,7 @@ module sfx_filter_response
       rsp_way_q          <= sel_way;
       rsp_entry_q        <= sel_hit ? chosen_entry : (sel_reserved ? reserved_entry : '0);
       rsp_victim_valid_q <= sel_victim_live;
-      rsp_victim_addr_q  <= sel_victim_live ? {chosen_entry.tag, s2_set} : '0;
+      rsp_victim_addr_q  <= sel_victim_live ? {chosen_tag, s2_set} : '0;
       rsp_victim_entry_q <= sel_victim_live ? chosen_entry : '0;
     end
   end

@@ -1,7 +1,11 @@
-// Remote-sharer filter: 2048 sets of 16 ways in SRAM, with pins and victim choice.
+// Remote-sharer filter: 16-way sets in SRAM, with pins and victim choice.
 module sfx_sharer_filter
   import sfx_pkg::*;
-(
+#(
+    parameter int SETS = FILTER_SETS,  // 2048 is the only shipped size
+    localparam int SET_W = $clog2(SETS),
+    localparam int LINE_TAG_W = LINE_W - SET_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,6 +26,53 @@ module sfx_sharer_filter
   localparam int RP_BUSY = 3;
   localparam int QUEUE_DEPTH = 2;
 
+  if (SETS > FILTER_SETS || SETS < 2 || (SETS & (SETS - 1)) != 0) begin : g_bad_size
+    $error("sfx_sharer_filter: SETS must be a power of two from 2 to FILTER_SETS");
+  end
+
+  // STORED ENTRY
+  // The clients' entry carries the tag of the shipped size. With fewer sets
+  // the line bits between the two set widths are kept as the low tag bits.
+  typedef struct packed {
+    logic [LINE_TAG_W-1:0] tag;
+    logic                  valid;
+    presence_t             presence;
+    logic                  owner_valid;
+    logic [SOCKET_W-1:0]   owner;
+    logic                  nru;
+  } set_entry_t;
+
+  localparam int STORED_W = $bits(set_entry_t);
+  localparam int LOW_W = LINE_TAG_W - FILTER_TAG_W;
+  localparam logic [LINE_TAG_W-1:0] LOW_MASK = LINE_TAG_W'((64'd1 << LOW_W) - 1);
+
+  // at the shipped size the stored entry is the clients' one
+  if (SETS == FILTER_SETS && STORED_W != FILTER_ENTRY_W) begin : g_bad_entry
+    $error("sfx_sharer_filter: stored entry differs from filter_entry_t");
+  end
+
+  function automatic set_entry_t stored(filter_entry_t entry, logic [LINE_TAG_W-1:0] line_tag);
+    set_entry_t result;
+    result.tag         = (LINE_TAG_W'(entry.tag) << LOW_W) | (line_tag & LOW_MASK);
+    result.valid       = entry.valid;
+    result.presence    = entry.presence;
+    result.owner_valid = entry.owner_valid;
+    result.owner       = entry.owner;
+    result.nru         = entry.nru;
+    return result;
+  endfunction
+
+  function automatic filter_entry_t client_entry(set_entry_t entry);
+    filter_entry_t result;
+    result.tag         = entry.tag[LINE_TAG_W-1-:FILTER_TAG_W];
+    result.valid       = entry.valid;
+    result.presence    = entry.presence;
+    result.owner_valid = entry.owner_valid;
+    result.owner       = entry.owner;
+    result.nru         = entry.nru;
+    return result;
+  endfunction
+
   typedef enum logic [1:0] {
     ACC_LOOKUP = 2'd0,
     ACC_CHECK  = 2'd1,
@@ -32,7 +83,7 @@ module sfx_sharer_filter
   // DECLARATIONS
   // ---------------------------------------------------------------------------
   logic                    ready_q;
-  logic [FILTER_SET_W-1:0] sweep_q;
+  logic [       SET_W-1:0] sweep_q;
   logic                    sweeping;
 
   logic [ FILTER_WAYS-1:0] way_awake;
@@ -41,13 +92,13 @@ module sfx_sharer_filter
   logic [ FILTER_WAYS-1:0] readable;
 
   // pin table
-  logic [       PIN_W-1:0] read_pin     [READ_PORTS];
-  logic                    read_valid   [READ_PORTS];
-  logic [FILTER_SET_W-1:0] read_set     [READ_PORTS];
-  logic [FILTER_WAY_W-1:0] read_way     [READ_PORTS];
-  logic [FILTER_TAG_W-1:0] read_tag     [READ_PORTS];
-  logic                    read_occupied[READ_PORTS];
-  logic                    read_stale   [READ_PORTS];
+  logic [       PIN_W-1:0] read_pin        [READ_PORTS];
+  logic                    read_valid      [READ_PORTS];
+  logic [       SET_W-1:0] pinned_set;
+  logic [FILTER_WAY_W-1:0] pinned_way;
+  logic [  LINE_TAG_W-1:0] pinned_tag;
+  logic                    pinned_occupied;
+  logic                    from_stale;
   logic [ FILTER_WAYS-1:0] probe_pinned;
   logic [ FILTER_WAYS-1:0] probe_stale;
 
@@ -62,7 +113,7 @@ module sfx_sharer_filter
       sweep_q <= '0;
     end else if (!ready_q) begin
       sweep_q <= sweep_q + 1'b1;
-      if (sweep_q == FILTER_SET_W'(FILTER_SETS - 1)) begin
+      if (sweep_q == SET_W'(SETS - 1)) begin
         ready_q <= 1'b1;
       end
     end
@@ -74,10 +125,10 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // ARBITRATION
   // ---------------------------------------------------------------------------
-  logic                             acc_valid;
+  logic                             acc_busy;
   filter_op_e                       acc_op;
-  logic          [FILTER_SET_W-1:0] acc_set;
-  logic          [FILTER_TAG_W-1:0] acc_tag;
+  logic          [       SET_W-1:0] acc_set;
+  logic          [  LINE_TAG_W-1:0] acc_tag;
   logic          [FILTER_WAY_W-1:0] acc_way;
   logic          [       PIN_W-1:0] acc_pin;
   filter_entry_t                    acc_entry;
@@ -88,7 +139,9 @@ module sfx_sharer_filter
   logic          [       PIN_W-1:0] move_to;
   line_addr_t                       move_addr;
 
-  sfx_filter_arbiter u_arbiter (
+  sfx_filter_arbiter #(
+      .SETS(SETS)
+  ) u_arbiter (
       .clk       (clk),
       .rst_n     (rst_n),
       .ready     (ready_q),
@@ -96,7 +149,7 @@ module sfx_sharer_filter
       .it        (it),
       .way_pinned(way_pinned),
       .way_awake (way_awake),
-      .acc_valid (acc_valid),
+      .acc_busy  (acc_busy),
       .acc_op    (acc_op),
       .acc_set   (acc_set),
       .acc_tag   (acc_tag),
@@ -120,18 +173,18 @@ module sfx_sharer_filter
   // read, and every write acceptance is such a cycle, so two entries never
   // overflow. Reads take queued data in their read stage.
   logic check_valid_q;
-  logic [FILTER_SET_W-1:0] check_set_q;
-  logic [FILTER_TAG_W-1:0] check_tag_q;
+  logic [SET_W-1:0] check_set_q;
+  logic [LINE_TAG_W-1:0] check_tag_q;
   logic [FILTER_WAY_W-1:0] check_way_q;
   logic [PIN_W-1:0] check_pin_q;
-  filter_entry_t check_entry_q;
+  set_entry_t check_entry_q;
   logic check_ok;
   logic write_go;  // checked write: release its pin, count it
 
   logic [QUEUE_DEPTH-1:0] queue_valid_q;
-  logic [FILTER_SET_W-1:0] queue_set_q[QUEUE_DEPTH];
+  logic [SET_W-1:0] queue_set_q[QUEUE_DEPTH];
   logic [FILTER_WAY_W-1:0] queue_way_q[QUEUE_DEPTH];
-  filter_entry_t queue_entry_q[QUEUE_DEPTH];
+  set_entry_t queue_entry_q[QUEUE_DEPTH];
   logic drain;
 
   always_ff @(posedge clk) begin
@@ -148,14 +201,14 @@ module sfx_sharer_filter
       check_tag_q   <= acc_tag;
       check_way_q   <= acc_way;
       check_pin_q   <= acc_pin;
-      check_entry_q <= acc_entry;
+      check_entry_q <= stored(acc_entry, acc_tag);
     end
   end
 
   // a write must name the set, way and line that its slot pins
   assign read_pin[RP_CHECK] = check_pin_q;
-  assign check_ok = read_valid[RP_CHECK] && read_set[RP_CHECK] == check_set_q &&
-      read_way[RP_CHECK] == check_way_q && read_tag[RP_CHECK] == check_tag_q &&
+  assign check_ok = read_valid[RP_CHECK] && pinned_set == check_set_q &&
+      pinned_way == check_way_q && pinned_tag == check_tag_q &&
       (!check_entry_q.valid || check_entry_q.tag == check_tag_q);
   assign write_go = check_valid_q && check_ok;
 
@@ -222,31 +275,33 @@ module sfx_sharer_filter
       (s1_valid && s1_kind != ACC_AGE && s1_pin == move_to) ||
       (s2_valid && s2_kind != ACC_AGE && s2_pin == move_to);
   assign move_ok = read_valid[RP_FROM] &&
-      ((move_to == PIN_RELEASE && !read_stale[RP_FROM]) ||
+      ((move_to == PIN_RELEASE && !from_stale) ||
        (move_to < PIN_W'(PIN_SLOTS) && !move_to_busy));
 
   // ---------------------------------------------------------------------------
   // NRU AGING
   // ---------------------------------------------------------------------------
-  logic                    age_read;
-  logic                    age_write;
-  logic [FILTER_SET_W-1:0] age_set_q;
-  logic                    age_request;
-  logic [ FILTER_WAYS-1:0] age_mask;
-  logic                    commit;
-  logic [FILTER_SET_W-1:0] s2_set;
+  logic                   age_read;
+  logic                   age_write;
+  logic [      SET_W-1:0] age_set_q;
+  logic                   age_request;
+  logic [FILTER_WAYS-1:0] age_mask;
+  logic                   commit;
+  logic [      SET_W-1:0] s2_set;
 
   // RAM priority: client read, queue drain, aging write-back, aging read
   assign drain = ready_q && queue_valid_q[0] && !acc_read;
 
-  sfx_filter_aging u_aging (
+  sfx_filter_aging #(
+      .SETS(SETS)
+  ) u_aging (
       .clk        (clk),
       .rst_n      (rst_n),
       .ready      (ready_q),
       .commit     (commit),
       .age_request(age_request),
       .s2_set     (s2_set),
-      .acc_valid  (acc_valid),
+      .acc_valid  (acc_busy),
       .acc_write  (acc_write),
       .acc_set    (acc_set),
       .queue_busy (queue_valid_q[0]),
@@ -264,13 +319,13 @@ module sfx_sharer_filter
   // lookup probes the pin table in its read stage, which misses only the pin
   // taken by the access one cycle ahead, and that pin is forwarded into the
   // select stage.
-  logic                             array_read;
-  logic          [FILTER_SET_W-1:0] ram_addr;
-  logic          [ FILTER_WAYS-1:0] ram_en;
-  logic          [ FILTER_WAYS-1:0] ram_we;
-  filter_entry_t                    ram_wdata  [FILTER_WAYS];
-  filter_entry_t                    ram_rdata  [FILTER_WAYS];
-  filter_entry_t                    s2_entry   [FILTER_WAYS];
+  logic                         array_read;
+  logic       [      SET_W-1:0] ram_addr;
+  logic       [FILTER_WAYS-1:0] ram_en;
+  logic       [FILTER_WAYS-1:0] ram_we;
+  set_entry_t                   ram_wdata  [FILTER_WAYS];
+  set_entry_t                   ram_rdata  [FILTER_WAYS];
+  set_entry_t                   s2_entry   [FILTER_WAYS];
 
   assign array_read = acc_read || age_read;
   assign readable   = way_awake & ~way_entering;
@@ -307,8 +362,8 @@ module sfx_sharer_filter
 
   for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_way
     sfx_ram_1p #(
-        .DEPTH(FILTER_SETS),
-        .WIDTH(FILTER_ENTRY_W)
+        .DEPTH(SETS),
+        .WIDTH(STORED_W)
     ) u_ram (
         .clk  (clk),
         .en   (ram_en[w]),
@@ -322,11 +377,11 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // READ STAGE: TAG COMPARE AND PIN PROBE
   // ---------------------------------------------------------------------------
-  logic [FILTER_SET_W-1:0] s1_set;
-  logic [FILTER_TAG_W-1:0] s1_tag;
-  logic [ FILTER_WAYS-1:0] s1_readable;
-  logic [ FILTER_WAYS-1:0] s1_match;
-  logic [ FILTER_WAYS-1:0] s1_live;
+  logic [SET_W-1:0] s1_set;
+  logic [LINE_TAG_W-1:0] s1_tag;
+  logic [FILTER_WAYS-1:0] s1_readable;
+  logic [FILTER_WAYS-1:0] s1_match;
+  logic [FILTER_WAYS-1:0] s1_live;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,7 +402,7 @@ module sfx_sharer_filter
   end
 
   // queued writes not yet in the RAM, the younger entry last
-  filter_entry_t read_entry[FILTER_WAYS];
+  set_entry_t read_entry[FILTER_WAYS];
 
   always_comb begin
     for (int w = 0; w < FILTER_WAYS; w++) begin
@@ -365,12 +420,12 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // SELECT STAGE
   // ---------------------------------------------------------------------------
-  logic [FILTER_TAG_W-1:0] s2_tag;
-  logic [ FILTER_WAYS-1:0] s2_match;
-  logic [ FILTER_WAYS-1:0] s2_live;
-  logic [ FILTER_WAYS-1:0] s2_nru;
-  logic [ FILTER_WAYS-1:0] s2_pinned;
-  logic [ FILTER_WAYS-1:0] s2_stale;
+  logic [ LINE_TAG_W-1:0] s2_tag;
+  logic [FILTER_WAYS-1:0] s2_match;
+  logic [FILTER_WAYS-1:0] s2_live;
+  logic [FILTER_WAYS-1:0] s2_nru;
+  logic [FILTER_WAYS-1:0] s2_pinned;
+  logic [FILTER_WAYS-1:0] s2_stale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -400,7 +455,7 @@ module sfx_sharer_filter
   // The pin of the access one cycle ahead is written at the end of this
   // access's read stage, after the probe, so it is forwarded here.
   logic                    s3_commit_q;
-  logic [FILTER_SET_W-1:0] s3_set_q;
+  logic [       SET_W-1:0] s3_set_q;
   logic [FILTER_WAY_W-1:0] s3_way_q;
   logic                    s3_stale_q;
   logic                    forward;
@@ -452,7 +507,8 @@ module sfx_sharer_filter
   // PIN TABLE
   // ---------------------------------------------------------------------------
   sfx_filter_pin_table #(
-      .READ_PORTS(READ_PORTS)
+      .READ_PORTS(READ_PORTS),
+      .SETS      (SETS)
   ) u_pin_table (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -461,11 +517,11 @@ module sfx_sharer_filter
       .probe_stale    (probe_stale),
       .read_pin       (read_pin),
       .read_valid     (read_valid),
-      .read_set       (read_set),
-      .read_way       (read_way),
-      .read_tag       (read_tag),
-      .read_occupied  (read_occupied),
-      .read_stale     (read_stale),
+      .check_pin      (check_pin_q),
+      .check_set      (pinned_set),
+      .check_way      (pinned_way),
+      .check_tag      (pinned_tag),
+      .check_occupied (pinned_occupied),
       .commit_valid   (commit),
       .commit_pin     (s2_pin),
       .commit_set     (s2_set),
@@ -479,6 +535,7 @@ module sfx_sharer_filter
       .move_drop      (move_to == PIN_RELEASE),
       .move_from      (move_from),
       .move_to        (move_to),
+      .move_from_stale(from_stale),
       .way_pinned     (way_pinned)
   );
 
@@ -500,7 +557,9 @@ module sfx_sharer_filter
     end
   end
 
-  sfx_filter_occupancy u_occupancy (
+  sfx_filter_occupancy #(
+      .SETS(SETS)
+  ) u_occupancy (
       .clk            (clk),
       .rst_n          (rst_n),
       .sweep_done     (ready_q),
@@ -508,7 +567,7 @@ module sfx_sharer_filter
       .write_valid    (write_go),
       .write_way      (check_way_q),
       .write_set_valid(check_entry_q.valid),
-      .write_was_valid(read_occupied[RP_CHECK]),
+      .write_was_valid(pinned_occupied),
       .way_pinned     (way_pinned),
       .way_queued     (way_queued),
       .way_empty      (way_empty),
@@ -520,9 +579,11 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // RESPONSE
   // ---------------------------------------------------------------------------
-  filter_entry_t chosen_entry;
+  set_entry_t chosen_entry;
+  filter_entry_t chosen_client_entry;
 
   assign chosen_entry = s2_entry[sel_way];
+  assign chosen_client_entry = client_entry(chosen_entry);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -540,7 +601,9 @@ module sfx_sharer_filter
     end
   end
 
-  sfx_filter_response u_response (
+  sfx_filter_response #(
+      .SETS(SETS)
+  ) u_response (
       .clk            (clk),
       .rst_n          (rst_n),
       .s2_valid       (s2_valid),
@@ -548,7 +611,8 @@ module sfx_sharer_filter
       .s2_pin         (s2_pin),
       .s2_set         (s2_set),
       .s2_tag         (s2_tag),
-      .chosen_entry   (chosen_entry),
+      .chosen_entry   (chosen_client_entry),
+      .chosen_tag     (chosen_entry.tag),
       .sel_hit        (sel_hit),
       .sel_reserved   (sel_reserved),
       .sel_all_pinned (sel_all_pinned),
