@@ -55,6 +55,7 @@ module sfx_out_tracker
   logic [ENTRIES-1:0] dead;
   logic [ENTRIES-1:0] snoop_dead;
   logic [MAX_LINKS-1:0] usable;
+  logic [MAX_SOCKETS-1:0] socket_ok_q;  // socket reachable in the last cycle
 
   // ALLOCATION
   logic pool_room;
@@ -203,14 +204,27 @@ module sfx_out_tracker
       entry_active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
       entry_next_valid[e] = ctrl_q[e].next_valid;
       wb_waiting[e] = ctrl_q[e].state == OS_WB_DATA_WAIT;
-      dead[e] = !entry_free[e] &&
-          (cfg.isolated || !link_ok(usable, cfg.socket_id, info_q[e].home, SOCKETS));
-      snoop_dead[e] = cfg.isolated ||
-          !link_ok(usable, cfg.socket_id, ctrl_q[e].snoop_socket, SOCKETS);
+      dead[e] = !entry_free[e] && !socket_ok_q[info_q[e].home];
+      snoop_dead[e] = !socket_ok_q[ctrl_q[e].snoop_socket];
     end
   end
 
   assign usable = MAX_LINKS'(link_usable);
+
+  // REACHABLE SOCKETS
+  // Entries see a lost link or isolation one cycle late, to keep the link
+  // decode off the path from the configuration to the clock gates. The
+  // senders still gate their queue heads with the link status of the
+  // current cycle, so nothing is offered to a link after it falls.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      socket_ok_q <= '0;
+    end else begin
+      for (int s = 0; s < MAX_SOCKETS; s++) begin
+        socket_ok_q[s] <= !cfg.isolated && link_ok(usable, cfg.socket_id, socket_t'(s), SOCKETS);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ALLOCATION
