@@ -1,11 +1,7 @@
-// Sharer filter response stage, driven to both clients, which pick theirs by pin.
+// Sharer filter response stage for both clients, which pick theirs by pin.
 module sfx_filter_response
   import sfx_pkg::*;
-#(
-    parameter int SETS = FILTER_SETS,
-    localparam int SET_W = $clog2(SETS),
-    localparam int LINE_TAG_W = LINE_W - SET_W
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -13,10 +9,9 @@ module sfx_filter_response
     input logic                             s2_valid,
     input logic                             s2_answer,       // a client access that was not dropped
     input logic          [       PIN_W-1:0] s2_pin,
-    input logic          [       SET_W-1:0] s2_set,
-    input logic          [  LINE_TAG_W-1:0] s2_tag,
+    input logic          [FILTER_TAG_W-1:0] reserved_tag,    // the looked-up line's
     input filter_entry_t                    chosen_entry,
-    input logic          [  LINE_TAG_W-1:0] chosen_tag,      // with the set, the victim's line
+    input line_addr_t                       victim_line,     // line held by the chosen way
     input logic                             sel_hit,
     input logic                             sel_reserved,
     input logic                             sel_all_pinned,
@@ -24,8 +19,18 @@ module sfx_filter_response
     input logic          [FILTER_WAY_W-1:0] sel_way,
     input logic                             sel_victim_live,
 
-    sfx_filter_if.server xs,
-    sfx_filter_if.server it
+    // RESPONSE, THE SAME TO BOTH CLIENTS
+    output logic rsp_valid,
+    output logic [PIN_W-1:0] rsp_pin,
+    output logic rsp_hit,
+    output logic rsp_reserved,
+    output logic rsp_all_pinned,
+    output logic rsp_evicting,
+    output logic [FILTER_WAY_W-1:0] rsp_way,
+    output filter_entry_t rsp_entry,
+    output logic rsp_victim_valid,
+    output line_addr_t rsp_victim_addr,
+    output filter_entry_t rsp_victim_entry
 );
 
   logic                             rsp_valid_q;
@@ -43,7 +48,7 @@ module sfx_filter_response
 
   always_comb begin
     reserved_entry     = '0;
-    reserved_entry.tag = s2_tag[LINE_TAG_W-1-:FILTER_TAG_W];
+    reserved_entry.tag = reserved_tag;
   end
 
   always_ff @(posedge clk) begin
@@ -64,34 +69,21 @@ module sfx_filter_response
       rsp_way_q          <= sel_way;
       rsp_entry_q        <= sel_hit ? chosen_entry : (sel_reserved ? reserved_entry : '0);
       rsp_victim_valid_q <= sel_victim_live;
-      rsp_victim_addr_q  <= sel_victim_live ? {chosen_tag, s2_set} : '0;
+      rsp_victim_addr_q  <= sel_victim_live ? victim_line : '0;
       rsp_victim_entry_q <= sel_victim_live ? chosen_entry : '0;
     end
   end
 
-  always_comb begin
-    xs.rsp_valid        = rsp_valid_q;
-    xs.rsp_pin          = rsp_pin_q;
-    xs.rsp_hit          = rsp_hit_q;
-    xs.rsp_reserved     = rsp_reserved_q;
-    xs.rsp_all_pinned   = rsp_all_pinned_q;
-    xs.rsp_evicting     = rsp_evicting_q;
-    xs.rsp_way          = rsp_way_q;
-    xs.rsp_entry        = rsp_entry_q;
-    xs.rsp_victim_valid = rsp_victim_valid_q;
-    xs.rsp_victim_addr  = rsp_victim_addr_q;
-    xs.rsp_victim_entry = rsp_victim_entry_q;
-    it.rsp_valid        = rsp_valid_q;
-    it.rsp_pin          = rsp_pin_q;
-    it.rsp_hit          = rsp_hit_q;
-    it.rsp_reserved     = rsp_reserved_q;
-    it.rsp_all_pinned   = rsp_all_pinned_q;
-    it.rsp_evicting     = rsp_evicting_q;
-    it.rsp_way          = rsp_way_q;
-    it.rsp_entry        = rsp_entry_q;
-    it.rsp_victim_valid = rsp_victim_valid_q;
-    it.rsp_victim_addr  = rsp_victim_addr_q;
-    it.rsp_victim_entry = rsp_victim_entry_q;
-  end
+  assign rsp_valid = rsp_valid_q;
+  assign rsp_pin = rsp_pin_q;
+  assign rsp_hit = rsp_hit_q;
+  assign rsp_reserved = rsp_reserved_q;
+  assign rsp_all_pinned = rsp_all_pinned_q;
+  assign rsp_evicting = rsp_evicting_q;
+  assign rsp_way = rsp_way_q;
+  assign rsp_entry = rsp_entry_q;
+  assign rsp_victim_valid = rsp_victim_valid_q;
+  assign rsp_victim_addr = rsp_victim_addr_q;
+  assign rsp_victim_entry = rsp_victim_entry_q;
 
 endmodule

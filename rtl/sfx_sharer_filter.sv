@@ -127,6 +127,7 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   logic                             acc_busy;
   filter_op_e                       acc_op;
+  line_addr_t                       acc_addr;
   logic          [       SET_W-1:0] acc_set;
   logic          [  LINE_TAG_W-1:0] acc_tag;
   logic          [FILTER_WAY_W-1:0] acc_way;
@@ -139,30 +140,52 @@ module sfx_sharer_filter
   logic          [       PIN_W-1:0] move_to;
   line_addr_t                       move_addr;
 
-  sfx_filter_arbiter #(
-      .SETS(SETS)
-  ) u_arbiter (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ready     (ready_q),
-      .xs        (xs),
-      .it        (it),
-      .way_pinned(way_pinned),
-      .way_awake (way_awake),
-      .acc_busy  (acc_busy),
-      .acc_op    (acc_op),
-      .acc_set   (acc_set),
-      .acc_tag   (acc_tag),
-      .acc_way   (acc_way),
-      .acc_pin   (acc_pin),
-      .acc_entry (acc_entry),
-      .acc_read  (acc_read),
-      .acc_write (acc_write),
-      .move_go   (move_go),
-      .move_from (move_from),
-      .move_to   (move_to),
-      .move_addr (move_addr)
+  sfx_filter_arbiter u_arbiter (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ready         (ready_q),
+      .xs_req_valid  (xs.req_valid),
+      .xs_req_op     (xs.req_op),
+      .xs_req_addr   (xs.req_addr),
+      .xs_req_way    (xs.req_way),
+      .xs_req_entry  (xs.req_entry),
+      .xs_req_pin    (xs.req_pin),
+      .xs_move_valid (xs.move_valid),
+      .xs_move_addr  (xs.move_addr),
+      .xs_move_pin   (xs.move_pin),
+      .xs_move_pin_to(xs.move_pin_to),
+      .xs_req_ready  (xs.req_ready),
+      .xs_move_ready (xs.move_ready),
+      .it_req_valid  (it.req_valid),
+      .it_req_op     (it.req_op),
+      .it_req_addr   (it.req_addr),
+      .it_req_way    (it.req_way),
+      .it_req_entry  (it.req_entry),
+      .it_req_pin    (it.req_pin),
+      .it_move_valid (it.move_valid),
+      .it_move_addr  (it.move_addr),
+      .it_move_pin   (it.move_pin),
+      .it_move_pin_to(it.move_pin_to),
+      .it_req_ready  (it.req_ready),
+      .it_move_ready (it.move_ready),
+      .way_pinned    (way_pinned),
+      .way_awake     (way_awake),
+      .acc_busy      (acc_busy),
+      .acc_op        (acc_op),
+      .acc_addr      (acc_addr),
+      .acc_way       (acc_way),
+      .acc_pin       (acc_pin),
+      .acc_entry     (acc_entry),
+      .acc_read      (acc_read),
+      .acc_write     (acc_write),
+      .move_go       (move_go),
+      .move_from     (move_from),
+      .move_to       (move_to),
+      .move_addr     (move_addr)
   );
+
+  assign acc_set = acc_addr[SET_W-1:0];
+  assign acc_tag = acc_addr[LINE_W-1:SET_W];
 
   // ---------------------------------------------------------------------------
   // WRITE CHECK AND WRITE QUEUE
@@ -579,6 +602,17 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // RESPONSE
   // ---------------------------------------------------------------------------
+  logic rsp_valid;
+  logic [PIN_W-1:0] rsp_pin;
+  logic rsp_hit;
+  logic rsp_reserved;
+  logic rsp_all_pinned;
+  logic rsp_evicting;
+  logic [FILTER_WAY_W-1:0] rsp_way;
+  filter_entry_t rsp_entry;
+  logic rsp_victim_valid;
+  line_addr_t rsp_victim_addr;
+  filter_entry_t rsp_victim_entry;
   set_entry_t chosen_entry;
   filter_entry_t chosen_client_entry;
 
@@ -601,27 +635,61 @@ module sfx_sharer_filter
     end
   end
 
-  sfx_filter_response #(
-      .SETS(SETS)
-  ) u_response (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s2_valid       (s2_valid),
-      .s2_answer      (s2_client && !s2_busy),
-      .s2_pin         (s2_pin),
-      .s2_set         (s2_set),
-      .s2_tag         (s2_tag),
-      .chosen_entry   (chosen_client_entry),
-      .chosen_tag     (chosen_entry.tag),
-      .sel_hit        (sel_hit),
-      .sel_reserved   (sel_reserved),
-      .sel_all_pinned (sel_all_pinned),
-      .sel_evicting   (sel_evicting),
-      .sel_way        (sel_way),
-      .sel_victim_live(sel_victim_live),
-      .xs             (xs),
-      .it             (it)
+  sfx_filter_response u_response (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s2_valid        (s2_valid),
+      .s2_answer       (s2_client && !s2_busy),
+      .s2_pin          (s2_pin),
+      .reserved_tag    (s2_tag[LINE_TAG_W-1-:FILTER_TAG_W]),
+      .chosen_entry    (chosen_client_entry),
+      .victim_line     ({chosen_entry.tag, s2_set}),
+      .sel_hit         (sel_hit),
+      .sel_reserved    (sel_reserved),
+      .sel_all_pinned  (sel_all_pinned),
+      .sel_evicting    (sel_evicting),
+      .sel_way         (sel_way),
+      .sel_victim_live (sel_victim_live),
+      .rsp_valid       (rsp_valid),
+      .rsp_pin         (rsp_pin),
+      .rsp_hit         (rsp_hit),
+      .rsp_reserved    (rsp_reserved),
+      .rsp_all_pinned  (rsp_all_pinned),
+      .rsp_evicting    (rsp_evicting),
+      .rsp_way         (rsp_way),
+      .rsp_entry       (rsp_entry),
+      .rsp_victim_valid(rsp_victim_valid),
+      .rsp_victim_addr (rsp_victim_addr),
+      .rsp_victim_entry(rsp_victim_entry)
   );
+
+  // Only this module drives the client interfaces, because a synthesis
+  // frontend gives every submodule on a modport all its outputs, and two
+  // submodules would then drive each output.
+  always_comb begin
+    xs.rsp_valid = rsp_valid;
+    xs.rsp_pin = rsp_pin;
+    xs.rsp_hit = rsp_hit;
+    xs.rsp_reserved = rsp_reserved;
+    xs.rsp_all_pinned = rsp_all_pinned;
+    xs.rsp_evicting = rsp_evicting;
+    xs.rsp_way = rsp_way;
+    xs.rsp_entry = rsp_entry;
+    xs.rsp_victim_valid = rsp_victim_valid;
+    xs.rsp_victim_addr = rsp_victim_addr;
+    xs.rsp_victim_entry = rsp_victim_entry;
+    it.rsp_valid = rsp_valid;
+    it.rsp_pin = rsp_pin;
+    it.rsp_hit = rsp_hit;
+    it.rsp_reserved = rsp_reserved;
+    it.rsp_all_pinned = rsp_all_pinned;
+    it.rsp_evicting = rsp_evicting;
+    it.rsp_way = rsp_way;
+    it.rsp_entry = rsp_entry;
+    it.rsp_victim_valid = rsp_victim_valid;
+    it.rsp_victim_addr = rsp_victim_addr;
+    it.rsp_victim_entry = rsp_victim_entry;
+  end
 
   // ---------------------------------------------------------------------------
   // PROTOCOL ERRORS
