@@ -23,16 +23,17 @@ module sfx_out_datapath
     input beat_t      link_write_data,
 
     // WRITEBACK DATA FROM THE AGENTS
-    input  logic       wb_push_valid,
-    input  out_index_t wb_push_entry,
-    input  logic       wb_push_beat,
-    input  logic       wb_push_cancel,
-    input  beat_t      wb_push_data,
-    output logic       wb_full,
-    output logic       wb_pop_valid,
+    input logic wb_push_valid,
+    input out_index_t wb_push_entry,
+    input logic wb_push_beat,
+    input logic wb_push_cancel,
+    input beat_t wb_push_data,
+    output logic wb_full,
+    output logic wb_pop_valid,
+    output logic wb_head_valid,  // a beat waits, popped unless link data takes the write port
     output out_index_t wb_pop_entry,
-    output logic       wb_pop_beat,
-    output logic       wb_pop_cancel,
+    output logic wb_pop_beat,
+    output logic wb_pop_cancel,
 
     // ENGINE EVENTS
     output logic                     fab_dat_done_valid,
@@ -178,6 +179,7 @@ module sfx_out_datapath
 
   assign wb_full       = wb_count == WB_COUNT_W'(WB_FIFO_DEPTH);
   assign wb_pop_valid  = !wb_empty && (wb_head.cancel || !link_write_valid);
+  assign wb_head_valid = !wb_empty;
   assign wb_pop_entry  = wb_head.entry;
   assign wb_pop_beat   = wb_head.beat;
   assign wb_pop_cancel = wb_head.cancel;

@@ -109,11 +109,11 @@ module sfx_out_entry_ctrl
   // Taken from the decoded events and the drain conditions rather than from
   // a compare of the next state, which would sit behind every event. The
   // events of the input ports (CompAck, writeback data, link responses and
-  // data) request the clock at the top from their raw entry index.
+  // data) and the writeback FIFO pop request the clock at the top.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       entry_touch[e] = retire_hit[e] || handover_hit[e] || alloc_hit[e] || join_hit[e] ||
-          owner_hit[e] || take_hit[e] || wb_pop_hit[e] || link_req_pick_hit[e] || link_rsp_pick_hit[e] ||
+          owner_hit[e] || take_hit[e] || link_req_pick_hit[e] || link_rsp_pick_hit[e] ||
           fab_rsp_pick_hit[e] || fab_dat_done_hit[e] || link_dat_done_hit[e] ||
           (dead[e] && !link_hold[e]) ||
           (snoop_dead[e] && !link_hold[e] && ctrl_q[e].snoop_pending);

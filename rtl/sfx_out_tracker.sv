@@ -110,6 +110,7 @@ module sfx_out_tracker
   logic wb_push_bad;
   logic wb_full;
   logic wb_pop_valid;
+  logic wb_head_valid;
   out_index_t wb_pop_entry;
   logic wb_pop_beat;
   logic wb_pop_cancel;
@@ -397,11 +398,13 @@ module sfx_out_tracker
   // CLOCK REQUESTS OF THE INPUT PORTS
   // Taken from the raw entry index of each input rather than from its state
   // check, to keep the entry state mux off the path from the ports to the
-  // clock gates. A refused message only runs one clock for a cycle.
+  // clock gates. A refused message only runs one clock for a cycle. The
+  // writeback FIFO head asks as well, because link data can hold its pop.
   assign port_touch = (ENTRIES'(fab_rsp_in.valid) << fab_rsp_tag.index) |
       (ENTRIES'(link_rsp_in.valid) << link_rsp_entry) |
       (ENTRIES'(link_dat_in.valid) << link_dat_entry) |
-      (fab_dat_in.valid ? wb_waiting : '0);
+      (fab_dat_in.valid ? wb_waiting : '0) |
+      (ENTRIES'(wb_head_valid) << wb_pop_entry);
 
   // ---------------------------------------------------------------------------
   // ENTRY CONTROL
@@ -552,6 +555,7 @@ module sfx_out_tracker
       .wb_push_data       (fab_dat_in.data.data),
       .wb_full            (wb_full),
       .wb_pop_valid       (wb_pop_valid),
+      .wb_head_valid      (wb_head_valid),
       .wb_pop_entry       (wb_pop_entry),
       .wb_pop_beat        (wb_pop_beat),
       .wb_pop_cancel      (wb_pop_cancel),
