@@ -319,11 +319,12 @@ failing endpoint the ten worst endpoints were listed with one more
 ``report_checks -group_path_count 10 -endpoint_path_count 1`` on the same
 netlist.
 
-The outbound tracker before its changes and the sharer filter were run on
-the RTL of commit 2bab3f4 (the filter's files are the same on the merged
-branch). The outbound tracker with its changes, both link units and the
-inbound tracker were run after the merge of main, which brought the split
-link transmitter.
+The outbound tracker and the sharer filter before their changes were run on
+the RTL of commit 2bab3f4. Both link units and the inbound tracker were run
+after the merge of main, which brought the split link transmitter. The
+outbound tracker and the sharer filter with their changes were run last
+(see Outbound tracker pipeline and Sharer filter pipeline, which also give
+their ten worst endpoints).
 
 .. list-table::
    :header-rows: 1
@@ -342,23 +343,23 @@ link transmitter.
      - +15.3
      - 1,408
    * - ``sfx_out_tracker`` with the changes below
-     - 106,600
-     - 14,088
-     - -555.2
-     - +2.3
-     - 990
-   * - ``sfx_out_tracker`` with the search fix (not committed)
-     - 108,376
-     - 14,390
-     - -464.3
-     - +30.5
-     - 53
-   * - ``sfx_sharer_filter``
+     - 106,056
+     - 14,090
+     - -151.1
+     - +5.1
+     - 8
+   * - ``sfx_sharer_filter`` before the changes below (2bab3f4)
      - 70,404
      - 62,548
      - -304.5
      - +20.0
      - 112
+   * - ``sfx_sharer_filter`` with the changes below
+     - 58,950
+     - 61,839
+     - -116.6
+     - +20.0
+     - 16
    * - ``sfx_link_tx``
      - 19,547
      - 3,737
@@ -378,9 +379,10 @@ link transmitter.
      - +5.1
      - 5,491
 
-In the outbound tracker and the sharer filter every failing endpoint starts
-at a port, and the link units have none. The inbound tracker also fails from
-flop to flop:
+In the sharer filter every failing endpoint starts at a port, and so do seven
+of the eight in the outbound tracker. The eighth runs from a flop of the
+allocation stage to ``group_req[3]``. The link units have no failing
+endpoint. The inbound tracker also fails from flop to flop:
 1,144 of its failing endpoints start at the state of its request entries
 (worst -319 ps into the CompAck table, -315 ps into other entry groups and
 -819 ps to ``group_req``), and others start at the CompAck table's pointers
@@ -398,45 +400,6 @@ Ten worst setup endpoints
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Slack in ps at WC, start point, then end point.
-
-``sfx_out_tracker`` before the changes (2bab3f4)::
-
-   -1034.8  search.req_addr[37] -> group_req[5]
-   -1034.7  search.req_addr[37] -> group_req[1]
-   -1028.2  search.req_addr[37] -> group_req[4]
-   -1028.2  search.req_addr[37] -> group_req[6]
-   -1024.1  search.req_addr[17] -> group_req[0]
-   -1022.4  search.req_addr[37] -> group_req[2]
-   -1021.2  search.req_addr[37] -> group_req[7]
-   -1020.5  search.req_addr[37] -> group_req[3]
-   -353.1  cfg.socket_id[0] -> u_out_tracker.u_datapath.link_header[268]$_DFFE_PP_/D
-   -350.7  cfg.socket_id[0] -> u_out_tracker.u_datapath.link_header[264]$_DFFE_PP_/D
-
-``sfx_out_tracker`` with the changes::
-
-   -555.2  search.req_addr[41] -> group_req[6]
-   -524.6  search.req_addr[41] -> group_req[5]
-   -520.6  search.req_addr[41] -> group_req[2]
-   -510.3  search.req_addr[12] -> group_req[3]
-   -477.8  search.req_addr[12] -> group_req[7]
-   -448.9  cfg.isolated -> group_req[1]
-   -444.9  search.req_addr[41] -> group_req[4]
-   -437.2  link_rsp_in_data[5] -> group_req[0]
-   -204.3  arb.valid[3] -> arb.pop[0]
-   -204.3  arb.valid[3] -> arb.pop[10]
-
-``sfx_sharer_filter``::
-
-   -304.5  it.req_way[0] -> g_way[0].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
-   -304.5  it.req_way[0] -> g_way[0].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[2]
-   -304.5  it.req_way[0] -> g_way[0].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[7]
-   -304.5  it.req_way[0] -> g_way[10].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
-   -304.5  it.req_way[0] -> g_way[10].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[2]
-   -304.5  it.req_way[0] -> g_way[10].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[7]
-   -304.5  it.req_way[0] -> g_way[11].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
-   -304.5  it.req_way[0] -> g_way[11].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[2]
-   -304.5  it.req_way[0] -> g_way[11].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[7]
-   -304.5  it.req_way[0] -> g_way[12].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
 
 ``sfx_link_tx`` (none fails; the ten worst)::
 
@@ -492,14 +455,23 @@ changes made for them, are these:
    * - search request, CAM compare, hit entry's state, take, entry update
        and group clock request (-1,035 ps to ``group_req``, -315 ps to the
        entry flops)
-     - The clock request no longer waits for the next-state compare (next
-       row), which leaves -555 ps. The fix below was built and timed but is
-       not committed, because tests failed with it.
+     - The take is decided in the search cycle and acts one cycle later
+       (see Crossing-snoop search below).
    * - every event, next state of all entries, compare with the current
        state and group clock request
      - A group's clock request comes from the decoded events and the drain
        conditions of its entries. Each event is decoded once from its entry
        index, and every entry reads its own bit.
+   * - CompAck, writeback data, link responses and link data, the state
+       check of their entry and group clock request (-437 ps from
+       ``link_rsp_in``), and link data through the state check to the
+       writeback FIFO pop, which yields the buffer's write port to link
+       data (-364 ps once the paths above were fixed)
+     - These inputs request the clock of their entry's group from the raw
+       entry index (writeback data from every entry that waits for it),
+       without the state check, and the writeback FIFO head requests its
+       entry's clock whether or not it pops. A refused message or a held
+       pop only runs one group clock for one cycle.
    * - retirement choice, hand-over fields of the chosen entry, owner
        resolution of the allocation and entry update (-5 ps, entry to entry)
      - The retiring entry is chosen one cycle ahead. The allocation of the
@@ -509,19 +481,174 @@ changes made for them, are these:
      - The lowest free entry is found one cycle ahead from this cycle's free
        entries less the allocated one and plus the retired one, so one
        allocation per cycle is kept.
-   * - ``cfg.socket_id`` and ``link_usable``, dead entries, link data engine
-       pick and header (-353 ps), link request and response queues (-47 ps)
-     - Not changed. In the bridge these start at configuration and link
-       status registers, where the 500 ps port budget does not apply. Only
-       a full-size duo timing run can confirm that, and none has finished.
-   * - ``arb.valid`` to ``arb.pop`` (16 endpoints)
-     - Not changed. This is the port-to-port path of the allocation arbiter,
-       which in the bridge runs from the fabric port's request queues back
-       to their pop inputs.
+   * - ``cfg.socket_id``, ``cfg.isolated`` and ``link_usable``, dead
+       entries, sends and group clock request (-362 ps once the search
+       paths were fixed)
+     - The reachable sockets are registered, so entries see a lost link or
+       isolation one cycle late. The senders still gate their queue heads
+       with the link status of the current cycle, so nothing is offered to
+       a link after it falls.
+   * - ``arb.valid`` to ``arb.pop`` (-204 ps, 16 endpoints)
+     - The arbiter takes the lowest request at or above its pointer, else
+       the lowest request, as two one-hot picks made straight from the
+       request vector. The grant order is the same as before, and the pop
+       no longer waits for a rotation and an index adder.
 
-With the committed changes every failing setup endpoint starts at a port
-of the unit (the search request, ``cfg``, ``link_rsp_in`` or ``arb.valid``),
-and no path from flop to flop fails.
+Crossing-snoop search
+^^^^^^^^^^^^^^^^^^^^^
+
+The search classifies every entry from its registered state as busy,
+holding data or sent, and ANDs the classes with the CAM match lines. The
+answer is registered as before, and so is the take, which acts on the entry
+one cycle after the search. Between the search and the take, three events
+could change what the answer should have been:
+
+- A pull (LRSP_WB_PULL) that acts in the search cycle. The entry counts as
+  sent, because a take in the next cycle would reach an entry that already
+  sends its data to the home. The Sfax-SCB interface specification
+  (Ordering and crossing rules) does not order a pull and a search that
+  meet in one cycle, and the unit testbench accepts either answer in that
+  cycle. A pull in the cycle after the search meets the take
+  in one cycle, and the take wins as before.
+- A take still in flight. Its entry counts as stale, so a second search of
+  the line finds nothing to take.
+- A dead link, ErrComp or completion that drains the entry to the done state
+  in the search cycle. The entry still answers with its data, as it did when
+  the take acted in the search cycle, and the take marks it in the done
+  state. The retirement choice skips an entry with a take in flight, so the
+  entry cannot retire before it owes the snoop data.
+
+The snoop destination RAM is written from the registered take. An earlier
+version that registered link responses and link data at the port instead
+was timed at 53 failing endpoints, but failed ``filter_stale_tag`` (seed 6)
+of the system tests and ``link_fatal`` and ``socket1_link_fatal`` of
+``dv/out_tracker``. It was not kept, and those failures were not traced.
+The version above keeps the link ports unregistered and passes every gate
+test of ``dv/out_tracker`` and ``dv/sys``.
+
+Results
+^^^^^^^
+
+Each figure comes from ``syn/run_synth.sh synth syn/config_sfx_out_tracker.mk``
+with ``NUM_CORES=2``, on the unplaced netlist as described in Timing of each
+unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 12 12 14
+
+   * - RTL
+     - cells
+     - area (um\ :sup:`2`)
+     - setup WC (ps)
+     - hold BC (ps)
+     - failing setup endpoints
+   * - before the changes above (2bab3f4)
+     - 114,590
+     - 14,941
+     - -1,034.8
+     - +15.3
+     - 1,408
+   * - with the event decode, retirement and free-entry changes
+     - 106,600
+     - 14,088
+     - -555.2
+     - +2.3
+     - 990
+   * - with the search, input clock request and arbiter changes
+     - 105,991
+     - 14,090
+     - -361.8
+     - +2.3
+     - 26
+   * - with the reachable sockets registered
+     - 106,666
+     - 14,142
+     - -363.6
+     - +5.1
+     - 8
+   * - with the writeback FIFO head's clock request
+     - 106,056
+     - 14,090
+     - -151.1
+     - +5.1
+     - 8
+
+Seven of the eight endpoints left are group clock requests reached from
+the entry index of link data or of a link response, through the raw entry
+decode and the OR of every clock request of a group (worst -151.1 ps). These
+are port-to-port paths, for which the 500 ps budgets at both ends leave
+667 ps. In the bridge, link data and link responses come from the link
+receiver's queue flops and ``group_req`` goes to the group's clock gate, so
+there they have most of the period. Only a full-size duo timing run can
+confirm that, and none has finished. The eighth starts at the allocation
+stage's same-line flag and reaches ``group_req[3]`` through the wake-list
+join (-40.2 ps).
+
+Ten worst setup endpoints, slack in ps at WC, start point, then end point.
+
+Before the changes (2bab3f4)::
+
+   -1034.8  search.req_addr[37] -> group_req[5]
+   -1034.7  search.req_addr[37] -> group_req[1]
+   -1028.2  search.req_addr[37] -> group_req[4]
+   -1028.2  search.req_addr[37] -> group_req[6]
+   -1024.1  search.req_addr[17] -> group_req[0]
+   -1022.4  search.req_addr[37] -> group_req[2]
+   -1021.2  search.req_addr[37] -> group_req[7]
+   -1020.5  search.req_addr[37] -> group_req[3]
+   -353.1  cfg.socket_id[0] -> u_out_tracker.u_datapath.link_header[268]$_DFFE_PP_/D
+   -350.7  cfg.socket_id[0] -> u_out_tracker.u_datapath.link_header[264]$_DFFE_PP_/D
+
+With the event decode, retirement and free-entry changes::
+
+   -555.2  search.req_addr[41] -> group_req[6]
+   -524.6  search.req_addr[41] -> group_req[5]
+   -520.6  search.req_addr[41] -> group_req[2]
+   -510.3  search.req_addr[12] -> group_req[3]
+   -477.8  search.req_addr[12] -> group_req[7]
+   -448.9  cfg.isolated -> group_req[1]
+   -444.9  search.req_addr[41] -> group_req[4]
+   -437.2  link_rsp_in_data[5] -> group_req[0]
+   -204.3  arb.valid[3] -> arb.pop[0]
+   -204.3  arb.valid[3] -> arb.pop[10]
+
+With the search, input clock request and arbiter changes::
+
+   -361.8  cfg.socket_id[0] -> group_req[4]
+   -351.7  cfg.socket_id[0] -> group_req[2]
+   -337.6  cfg.socket_id[0] -> group_req[0]
+   -304.2  cfg.socket_id[0] -> group_req[1]
+   -296.8  cfg.socket_id[0] -> group_req[7]
+   -281.8  cfg.socket_id[0] -> group_req[6]
+   -274.6  cfg.socket_id[0] -> group_req[5]
+   -249.3  cfg.socket_id[0] -> group_req[3]
+   -13.2  cfg.socket_id[0] -> u_out_tracker.u_datapath.link_header[267]$_DFFE_PP_/D
+   -5.2  cfg.socket_id[0] -> u_out_tracker.u_datapath.link_header[268]$_DFFE_PP_/D
+
+With the reachable sockets registered (all eight failing endpoints)::
+
+   -363.6  link_dat_in_data[259] -> group_req[3]
+   -336.2  link_dat_in_data[260] -> group_req[0]
+   -302.7  link_dat_in_data[259] -> group_req[6]
+   -246.4  link_dat_in_data[259] -> group_req[7]
+   -231.0  link_dat_in_data[260] -> group_req[1]
+   -209.0  link_dat_in_data[260] -> group_req[5]
+   -189.5  link_dat_in_data[259] -> group_req[2]
+   -149.9  link_dat_in_data[260] -> group_req[4]
+
+With the writeback FIFO head's clock request::
+
+   -151.1  link_dat_in_data[262] -> group_req[5]
+   -123.7  link_dat_in_data[262] -> group_req[7]
+   -118.6  link_dat_in_data[262] -> group_req[2]
+   -102.3  link_dat_in_data[262] -> group_req[1]
+   -74.9  link_rsp_in_data[6] -> group_req[4]
+   -72.3  link_rsp_in_data[6] -> group_req[6]
+   -55.1  link_dat_in_data[262] -> group_req[0]
+   -40.2  u_out_tracker.u_alloc.s2_same_line$_SDFF_PN0_/Q -> group_req[3]
+   17.3  link_rsp_in_data[4] -> u_out_tracker.u_search.take_entry[2]$_DFFE_PP_/D
+   17.4  link_rsp_in_data[4] -> u_out_tracker.u_search.take_entry[4]$_DFFE_PP_/D
 
 The home's pull tag and the destination tag and meta of data taken by a
 crossing snoop are written by one event and read only when a message is
@@ -537,30 +664,14 @@ The entry count is the parameter ``ENTRIES`` of ``sfx_out_tracker`` (64, the
 only shipped size). The CAM and wake-list proof of
 ``dv/formal/sfx_out_track.sby`` runs at 4 entries (task ``cam4``, one entry in
 each of the first four clock groups) and passes to a bounded depth of 12
-cycles in 56 s. With the allocation stage's same-line bypass removed in a copy
-(``owner_valid = s2_hit;`` in ``sfx_out_alloc.sv``, a deliberate test bug) it
-fails ``a_one_owner`` at step 6. A run to depth 16 passed step 12 after 8.5
-minutes and was stopped by its 15-minute limit in step 13, so the proof holds
-to depth 12 in the regular run and to depth 13 in that one. Task ``cam8`` (8
-entries, depth 10) is set up but was not run.
-
-The search fix decides the take in the search cycle and applies it one
-cycle later, and registers link responses and link data at the port, so a
-pull and a take still meet in one cycle and the take wins as before. The
-answer counts the take and the link response that act in the search cycle.
-Timed before the merge of main and without the guard described below, it
-cut the unit's failing setup endpoints from 990 to 53 (table above). It is not committed, for these
-reasons:
-
-- On the branch before the merge of main, it passed the 30 gate tests of
-  ``dv/out_tracker``, and ``filter_stale_tag`` (seed 6) stopped at cycle
-  38,267 on the export snoop checker's ``a_victim_not_pinned`` (an eviction
-  victim pinned by a snoop context). This was not traced to its cause.
-- Reading it showed a hole: an entry drained to the done state in the cycle
-  its take acts could retire before the snoop data leaves. With the retirement
-  choice also skipping an entry whose take is in flight, and on the merged
-  main, all 21 system gate tests passed, but ``link_fatal`` and
-  ``socket1_link_fatal`` of ``dv/out_tracker`` ended with snoop data owed.
+cycles. With the changes above it took 184 s on a shared,
+loaded machine, against 56 s before them and the 300 s limit of
+``dv/formal/run.sh``. With the allocation stage's same-line bypass removed in
+a copy (``owner_valid = s2_hit;`` in ``sfx_out_alloc.sv``, a deliberate test
+bug) it fails ``a_one_owner`` at step 6. A run to depth 16
+before these changes passed step 12 after 8.5 minutes and was stopped by its
+15-minute limit in step 13. Task ``cam8`` (8 entries, depth 10) is set up but
+was not run.
 
 Two faults were found while the proof was first run at four entries. A
 writeback beat that the agent repeated, or a cancel after the data, still
@@ -569,6 +680,134 @@ when it left the FIFO it revived a retired entry. An agent that reused a tag
 made two entries match and the OR of their indices named a third entry.
 Beats are now checked against the beats already taken from the agent, and the
 lowest matching entry is taken, so both cases are logged as errors instead.
+
+Sharer filter pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+The failing paths of the sharer filter started at a client's way number
+(``it.req_way``), went through the pinned-way check of a write into the
+grant, and from the grant through the choice of client into the RAM address
+(-304.5 ps). The client is now picked from the request bits and the
+registered preference alone, and the pinned-way check only gates the grant.
+A write refused because its way is still waking retries in the next cycle,
+and the preference turns whenever both clients ask, granted or not, so a
+refused write does not hold off the other client. Reads are never refused,
+so the RAM enable and the aging and write-queue priorities do not wait for
+the check either. One array access and one pin move per cycle are kept.
+
+Two more changes touch the same unit:
+
+- The pin table decodes each event (commit, release, move source and
+  destination) once into a slot vector, and its reads select with one-hot
+  vectors. Set, way and tag are read only at the slot of a checked write and
+  at a move's source, and the other ports read the valid bit only.
+- The client ports are driven by ``sfx_sharer_filter`` alone, with the
+  arbiter and the response stage on plain ports. Since the arbiter and the
+  response stage were split out of the filter, both took the client
+  interfaces, and the synthesis frontend (slang with ``--keep-hierarchy``,
+  as the flow runs it) gave each of them every output of the modport, so
+  278 client output bits had two drivers, and a unit run of that RTL tied
+  them to zero. ``make elab`` did not report them. The unit run of 2bab3f4
+  predates the split and is not affected.
+
+The set count is the parameter ``SETS`` of ``sfx_sharer_filter`` (2048 from
+``FILTER_SETS``, the only shipped size), a power of two from 2 to
+``FILTER_SETS``. The clients keep the entry of the shipped size. With fewer
+sets, the line bits between the two set widths are stored as low tag bits,
+so the RAM entry grows by those bits and each way needs a RAM of that shape
+(the wrapper holds up to 4,096 bits in flops). The unit testbench runs the
+shipped size only, because the ports of the bound checker have the shipped
+widths, so a reduced build is not covered by a committed test.
+
+Results
+^^^^^^^
+
+The figures come from ``syn/run_synth.sh synth syn/config_sfx_sharer_filter.mk``
+with ``NUM_CORES=2``. The pin table alone was counted as Yosys generic gates
+(``syn/size.tcl`` with ``sfx_filter_pin_table`` as the top and four read
+ports).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 12 12 14
+
+   * - RTL
+     - cells
+     - area (um\ :sup:`2`)
+     - setup WC (ps)
+     - hold BC (ps)
+     - failing setup endpoints
+   * - before (2bab3f4)
+     - 70,404
+     - 62,548
+     - -304.5
+     - +20.0
+     - 112
+   * - after
+     - 58,950
+     - 61,839
+     - -116.6
+     - +20.0
+     - 16
+
+All 16 failing endpoints are the write enables of the way macros, reached
+from a client's request valid through the choice between a client read and
+a write-queue drain. Eight logic cells take 237 ps after the 500 ps input
+budget. A buffer of 306 ps and an OR3 of 591 ps, which drive heavy loads
+that timing before placement does not repair, make up most of the rest.
+This path was not changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``sfx_filter_pin_table``
+     - generic cells
+     - flops
+     - array bits
+   * - before
+     - 63,182
+     - 5,880
+     - 5,520
+   * - after
+     - 57,863
+     - 5,880
+     - 5,520
+
+The pin table is still held in flops. Its slot state was not moved into a
+1R1W RAM wrapper: the tag and the occupied bit are read at two slots in one
+cycle (the checked write and a move's source) and written at two (a commit
+and a move's destination), and a move reads and writes in the cycle it is
+accepted. Most of the remaining cells are the two 120-slot selects of set,
+way and tag and the slot write multiplexers.
+
+Ten worst setup endpoints, slack in ps at WC, start point, then end point.
+
+Before the changes (2bab3f4)::
+
+   -304.5  it.req_way[0] -> g_way[0].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
+   -304.5  it.req_way[0] -> g_way[0].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[2]
+   -304.5  it.req_way[0] -> g_way[0].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[7]
+   -304.5  it.req_way[0] -> g_way[10].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
+   -304.5  it.req_way[0] -> g_way[10].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[2]
+   -304.5  it.req_way[0] -> g_way[10].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[7]
+   -304.5  it.req_way[0] -> g_way[11].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
+   -304.5  it.req_way[0] -> g_way[11].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[2]
+   -304.5  it.req_way[0] -> g_way[11].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[7]
+   -304.5  it.req_way[0] -> g_way[12].u_ram.g_macro.g_column[0].g_2048x39.u_macro/addr_in[0]
+
+After the changes::
+
+   -116.6  it.req_valid -> g_way[0].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[10].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[11].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[12].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[13].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[14].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[15].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[1].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[2].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
+   -116.6  it.req_valid -> g_way[3].u_ram.g_macro.g_column[0].g_2048x39.u_macro/we_in
 
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -666,8 +905,7 @@ Not yet run
   ``syn/config_sfx_out_alloc.mk`` and is the second unit of ``make pnr``.
 - Layout of every unit with interface ports. The unit tops of
   ``syn/wrap`` serve synthesis and timing and have no die size.
-- Unit timing of the units not listed in the timing table, and a timing run
-  of the outbound tracker with its search fix after the guard and the merge.
+- Unit timing of the units not listed in the timing table.
 - The outbound tracker's address, opcode, requester and home socket are not
   in a RAM (see Outbound tracker pipeline).
 - The gate-level top-level test of the synthesized netlist and the check that
