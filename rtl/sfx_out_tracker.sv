@@ -49,9 +49,12 @@ module sfx_out_tracker
   logic [ENTRIES-1:0] entry_active;
   logic [ENTRIES-1:0] entry_next_valid;
   logic [ENTRIES-1:0] entry_touch;
+  logic [ENTRIES-1:0] port_touch;
+  logic [ENTRIES-1:0] wb_waiting;
   logic [ENTRIES-1:0] dead;
   logic [ENTRIES-1:0] snoop_dead;
   logic [MAX_LINKS-1:0] usable;
+  logic [MAX_SOCKETS-1:0] socket_ok_q;  // socket reachable in the last cycle
 
   // ALLOCATION
   logic pool_room;
@@ -80,8 +83,12 @@ module sfx_out_tracker
   // SEARCH
   logic [ENTRIES-1:0] snoop_mask;
   line_addr_t snoop_addr;
+  logic [ENTRIES-1:0] snoop_match;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic snoop_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_index_t snoop_index;
+  logic [ENTRIES-1:0] pull_hit;
   logic take_valid;
   out_index_t take_entry;
   socket_t take_socket;
@@ -102,6 +109,7 @@ module sfx_out_tracker
   logic wb_push_bad;
   logic wb_full;
   logic wb_pop_valid;
+  logic wb_head_valid;
   out_index_t wb_pop_entry;
   logic wb_pop_beat;
   logic wb_pop_cancel;
@@ -176,7 +184,8 @@ module sfx_out_tracker
 
     // A group's clock must run for reset and for every edge that changes one
     // of its entries.
-    assign group_req[g] = !rst_n || |entry_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES];
+    assign group_req[g] = !rst_n ||
+        |(entry_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES] | port_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES]);
   end
 
   for (genvar g = USED_GROUPS; g < GROUPS; g++) begin : g_empty_group
@@ -190,14 +199,28 @@ module sfx_out_tracker
       entry_free[e] = ctrl_q[e].state == OS_FREE;
       entry_active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
       entry_next_valid[e] = ctrl_q[e].next_valid;
-      dead[e] = !entry_free[e] &&
-          (cfg.isolated || !link_ok(usable, cfg.socket_id, info_q[e].home, SOCKETS));
-      snoop_dead[e] = cfg.isolated ||
-          !link_ok(usable, cfg.socket_id, ctrl_q[e].snoop_socket, SOCKETS);
+      wb_waiting[e] = ctrl_q[e].state == OS_WB_DATA_WAIT;
+      dead[e] = !entry_free[e] && !socket_ok_q[info_q[e].home];
+      snoop_dead[e] = !socket_ok_q[ctrl_q[e].snoop_socket];
     end
   end
 
   assign usable = MAX_LINKS'(link_usable);
+
+  // REACHABLE SOCKETS
+  // Entries see a lost link or isolation one cycle late, to keep the link
+  // decode off the path from the configuration to the clock gates. The
+  // senders still gate their queue heads with the link status of the
+  // current cycle, so nothing is offered to a link after it falls.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      socket_ok_q <= '0;
+    end else begin
+      for (int s = 0; s < MAX_SOCKETS; s++) begin
+        socket_ok_q[s] <= !cfg.isolated && link_ok(usable, cfg.socket_id, socket_t'(s), SOCKETS);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ALLOCATION
@@ -250,6 +273,7 @@ module sfx_out_tracker
       .alloc_index(cam_index),
       .snoop_mask (snoop_mask),
       .snoop_addr (snoop_addr),
+      .snoop_match(snoop_match),
       .snoop_hit  (snoop_hit),
       .snoop_index(snoop_index)
   );
@@ -260,11 +284,14 @@ module sfx_out_tracker
   // One entry retires per cycle, so the allocation stage has a single
   // retirement and hand-over to account for. The entry is chosen one cycle
   // before it retires, and the allocation of the choosing cycle may join its
-  // wake list, so that allocation is applied to the chosen list here.
+  // wake list, so that allocation is applied to the chosen list here. An
+  // entry with a take in flight is skipped, because it may have drained to
+  // the done state in the search cycle and owes the snoop data from now on.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending &&
-          !(retire.valid && retire.entry == OUT_INDEX_W'(e));
+          !(retire.valid && retire.entry == OUT_INDEX_W'(e)) &&
+          !(take_valid && take_entry == OUT_INDEX_W'(e));
     end
   end
 
@@ -360,6 +387,19 @@ module sfx_out_tracker
 
   assign link_dat_valid = link_dat_in.valid && link_dat_ok;
   assign link_dat_bad = link_dat_in.valid && !link_dat_ok;
+
+  assign pull_hit = ENTRIES'(link_rsp_valid && link_rsp_in.data.op == LRSP_WB_PULL) << link_rsp_entry;
+
+  // CLOCK REQUESTS OF THE INPUT PORTS
+  // Taken from the raw entry index of each input rather than from its state
+  // check, to keep the entry state mux off the path from the ports to the
+  // clock gates. A refused message only runs one clock for a cycle. The
+  // writeback FIFO head asks as well, because link data can hold its pop.
+  assign port_touch = (ENTRIES'(fab_rsp_in.valid) << fab_rsp_tag.index) |
+      (ENTRIES'(link_rsp_in.valid) << link_rsp_entry) |
+      (ENTRIES'(link_dat_in.valid) << link_dat_entry) |
+      (fab_dat_in.valid ? wb_waiting : '0) |
+      (ENTRIES'(wb_head_valid) << wb_pop_entry);
 
   // ---------------------------------------------------------------------------
   // ENTRY CONTROL
@@ -510,6 +550,7 @@ module sfx_out_tracker
       .wb_push_data       (fab_dat_in.data.data),
       .wb_full            (wb_full),
       .wb_pop_valid       (wb_pop_valid),
+      .wb_head_valid      (wb_head_valid),
       .wb_pop_entry       (wb_pop_entry),
       .wb_pop_beat        (wb_pop_beat),
       .wb_pop_cancel      (wb_pop_cancel),
@@ -539,8 +580,9 @@ module sfx_out_tracker
       .ctrl_q      (ctrl_q),
       .snoop_mask  (snoop_mask),
       .snoop_addr  (snoop_addr),
-      .snoop_hit   (snoop_hit),
+      .snoop_match (snoop_match),
       .snoop_index (snoop_index),
+      .pull_hit    (pull_hit),
       .retire_valid(retire.valid),
       .retire_entry(retire.entry),
       .take_valid  (take_valid),
