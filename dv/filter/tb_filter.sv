@@ -47,6 +47,49 @@ module tb_filter;
       .err       (err)
   );
 
+  // REDUCED BUILD
+  // A second filter with few sets, where part of the shipped set index
+  // becomes tag. Only the small_sets test drives it.
+  localparam int SMALL_SETS = 16;
+  localparam int SMALL_SET_W = $clog2(SMALL_SETS);
+
+  sfx_filter_if small_xs (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sfx_filter_if small_it (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic small_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FILTER_WAYS-1:0] small_way_empty;
+  logic [FILTER_WAYS-1:0] small_way_retain;
+  /* verilator lint_on UNUSEDSIGNAL */
+  err_event_t small_err[3];
+  int small_errors = 0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < 3; e++) begin
+      if (rst_n && small_err[e].valid) small_errors++;
+    end
+  end
+
+  sfx_sharer_filter #(
+      .SETS(SMALL_SETS)
+  ) u_small (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg.user),
+      .xs        (small_xs.server),
+      .it        (small_it.server),
+      .ready     (small_ready),
+      .way_empty (small_way_empty),
+      .way_retain(small_way_retain),
+      .err       (small_err)
+  );
+
   // ---------------------------------------------------------------------------
   // TYPES AND STATE
   // ---------------------------------------------------------------------------
@@ -1279,6 +1322,119 @@ module tb_filter;
     drain();
   endtask
 
+  // REDUCED BUILD TEST
+  // One access at a time on the small filter's xs port, answered three
+  // cycles after acceptance.
+  task automatic small_access(filter_op_e op, line_addr_t a, int pin, int way, filter_entry_t e,
+                              output rsp_t x);
+    @(negedge clk);
+    small_xs.req_valid = 1'b1;
+    small_xs.req_op    = op;
+    small_xs.req_addr  = a;
+    small_xs.req_way   = FILTER_WAY_W'(way);
+    small_xs.req_entry = e;
+    small_xs.req_pin   = PIN_W'(pin);
+    #1;
+    while (!small_xs.req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    small_xs.req_valid = 1'b0;
+    x = '{default: '0};
+    if (op == FOP_WRITE) return;
+    repeat (RSP_LATENCY - 1) @(negedge clk);
+    #1;
+    if (!small_xs.rsp_valid || small_xs.rsp_pin != PIN_W'(pin)) begin
+      fail($sformatf("small filter: no response for pin %0d", pin));
+      return;
+    end
+    x.hit          = small_xs.rsp_hit;
+    x.reserved     = small_xs.rsp_reserved;
+    x.all_pinned   = small_xs.rsp_all_pinned;
+    x.evicting     = small_xs.rsp_evicting;
+    x.way          = small_xs.rsp_way;
+    x.entry        = small_xs.rsp_entry;
+    x.victim_valid = small_xs.rsp_victim_valid;
+    x.victim_addr  = small_xs.rsp_victim_addr;
+    x.victim_entry = small_xs.rsp_victim_entry;
+  endtask
+
+  task automatic small_release(int pin);
+    @(negedge clk);
+    small_xs.move_valid  = 1'b1;
+    small_xs.move_addr   = '0;
+    small_xs.move_pin    = PIN_W'(pin);
+    small_xs.move_pin_to = PIN_RELEASE;
+    #1;
+    while (!small_xs.move_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    small_xs.move_valid = 1'b0;
+  endtask
+
+  // Seventeen lines share one small set and the upper address bits, and
+  // differ only in the bits between the two set widths. Each must install
+  // in its own way, hit there later, and come back whole as a victim.
+  task automatic test_small_sets();
+    localparam int LINES = FILTER_WAYS + 1;
+    line_addr_t lines[LINES];
+    int way_of[LINES];
+    bit way_used[FILTER_WAYS];
+    rsp_t x;
+    int victim_line;
+
+    while (!small_ready) @(posedge clk);
+    for (int k = 0; k < LINES; k++) begin
+      lines[k] = {FILTER_TAG_W'(32'h1234_5678 + k / 8), 7'(k * 5 + 1), SMALL_SET_W'(5)};
+    end
+    for (int w = 0; w < FILTER_WAYS; w++) way_used[w] = 1'b0;
+
+    for (int k = 0; k < FILTER_WAYS; k++) begin
+      small_access(FOP_LOOKUP, lines[k], k, 0, '0, x);
+      if (!x.reserved || x.victim_valid) begin
+        fail($sformatf("small filter: line %0d not reserved in a free way: %p", k, x));
+        return;
+      end
+      if (way_used[x.way]) fail($sformatf("small filter: line %0d reserved a used way", k));
+      way_used[x.way] = 1'b1;
+      way_of[k] = int'(x.way);
+      if (x.entry.tag != tag_of(lines[k])) fail("small filter: reserved entry tag");
+      small_access(FOP_WRITE, lines[k], k, way_of[k], entry_for(lines[k], k % 2 + 1), x);
+    end
+
+    for (int k = 0; k < FILTER_WAYS; k++) begin
+      small_access(FOP_CHECK, lines[k], k, 0, '0, x);
+      if (!x.hit || int'(x.way) != way_of[k] || x.entry.tag != tag_of(lines[k]) ||
+          x.entry.presence != presence_t'(k % 2 + 1)) begin
+        fail($sformatf("small filter: line %0d check got %p", k, x));
+      end
+      small_release(k);
+    end
+
+    small_access(FOP_LOOKUP, lines[LINES-1], 0, 0, '0, x);
+    if (!x.reserved || !x.victim_valid) begin
+      fail($sformatf("small filter: full set gave no victim: %p", x));
+      return;
+    end
+    victim_line = -1;
+    for (int k = 0; k < FILTER_WAYS; k++) if (way_of[k] == int'(x.way)) victim_line = k;
+    if (victim_line < 0 || x.victim_addr != lines[victim_line] ||
+        x.victim_entry.tag != tag_of(lines[victim_line])) begin
+      fail($sformatf("small filter: victim %h in way %0d, expected line %0d", x.victim_addr, x.way,
+                     victim_line));
+    end
+    small_access(FOP_WRITE, lines[LINES-1], 0, int'(x.way), entry_for(lines[LINES-1], 1), x);
+    small_access(FOP_CHECK, lines[victim_line], 1, 0, '0, x);
+    if (x.hit) fail("small filter: displaced line still hits");
+    small_access(FOP_CHECK, lines[LINES-1], 2, 0, '0, x);
+    if (!x.hit) fail("small filter: new line does not hit");
+    idle(4);
+    if (small_errors != 0) fail($sformatf("small filter logged %0d errors", small_errors));
+  endtask
+
   task automatic run_random(int cycles);
     random_on = 1'b1;
     repeat (cycles) @(negedge clk);
@@ -1319,6 +1475,11 @@ module tb_filter;
     cfg.group_force_on = '0;
     cfg.isolated = 1'b0;
 
+    small_xs.req_valid = 1'b0;
+    small_xs.move_valid = 1'b0;
+    small_it.req_valid = 1'b0;
+    small_it.move_valid = 1'b0;
+
     apply_reset(5);
     if (test_name != "sweep") wait_ready();
 
@@ -1333,6 +1494,7 @@ module tb_filter;
       "same_set_b2b": test_same_set_b2b();
       "retention", "retention_nodelay": test_retention();
       "errors": test_errors();
+      "small_sets": test_small_sets();
       "random_mix", "random_mix_2": begin
         random_sets = '{3, 4, 2047};
         run_random(40000);

@@ -1,5 +1,7 @@
 // Binds the sharer filter checker.
-bind sfx_sharer_filter sfx_filter_chk u_filter_chk (
+bind sfx_sharer_filter sfx_filter_chk #(
+    .SETS(SETS)
+) u_filter_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .ready         (ready),

@@ -1,7 +1,11 @@
 // Assertions of the sharer filter, bound into sfx_sharer_filter.
 module sfx_filter_chk
   import sfx_pkg::*;
-(
+#(
+    parameter  int SETS       = FILTER_SETS,
+    localparam int SET_W      = $clog2(SETS),
+    localparam int LINE_TAG_W = LINE_W - SET_W
+) (
     input logic clk,
     input logic rst_n,
     input logic ready,
@@ -38,7 +42,7 @@ module sfx_filter_chk
     input logic [FILTER_WAYS-1:0] way_awake,
     input logic [FILTER_WAYS-1:0] way_retain,
     input logic [FILTER_WAYS-1:0] way_empty,
-    input logic [ FILTER_SET_W:0] way_count  [FILTER_WAYS],
+    input logic [ SET_W:0] way_count  [FILTER_WAYS],
     input logic                   queue_push,
     input logic                   queue_pop,
     input logic [            1:0] queue_valid,
@@ -46,19 +50,19 @@ module sfx_filter_chk
     // SELECT STAGE
     input logic                    commit,
     input logic [       PIN_W-1:0] commit_pin,
-    input logic [FILTER_SET_W-1:0] commit_set,
-    input logic [FILTER_TAG_W-1:0] commit_tag,
+    input logic [SET_W-1:0] commit_set,
+    input logic [LINE_TAG_W-1:0] commit_tag,
     input logic [FILTER_WAY_W-1:0] commit_way,
     input logic                    reserved,
     input logic                    victim_live,
-    input logic [FILTER_TAG_W-1:0] victim_tag,
+    input logic [LINE_TAG_W-1:0] victim_tag,
     input logic [ FILTER_WAYS-1:0] hit_ways,
 
     // PIN TABLE
     input logic [   PIN_SLOTS-1:0] slot_valid,
-    input logic [FILTER_SET_W-1:0] slot_set  [PIN_SLOTS],
+    input logic [SET_W-1:0] slot_set  [PIN_SLOTS],
     input logic [FILTER_WAY_W-1:0] slot_way  [PIN_SLOTS],
-    input logic [FILTER_TAG_W-1:0] slot_tag  [PIN_SLOTS]
+    input logic [LINE_TAG_W-1:0] slot_tag  [PIN_SLOTS]
 );
 
   // ---------------------------------------------------------------------------
@@ -171,7 +175,7 @@ module sfx_filter_chk
 
   for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_way
     a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) way_count[w] <= (FILTER_SET_W + 1)'(FILTER_SETS))
+    assert property (@(posedge clk) disable iff (!rst_n) way_count[w] <= (SET_W + 1)'(SETS))
     else $error("sfx_filter_chk: way %0d count %0d out of range", w, way_count[w]);
   end
 
