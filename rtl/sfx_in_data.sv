@@ -16,6 +16,7 @@ module sfx_in_data
     output fab_dat_t         fab_write,
     input  logic             fab_write_ok,
     output logic             fab_write_pop,     // head consumed this cycle
+    input  logic             fab_write_hold,    // unmatched head waits for the CompAck sink
 
     // LINK SEND ENGINE
     input  logic                              link_job_valid,
@@ -139,7 +140,8 @@ module sfx_in_data
   // waits a cycle whenever a link flit is written.
   assign fab_head_tag     = tag_t'(fab_head.tag);
   assign fab_to_req       = fab_head_tag.space == TAG_IN;
-  assign fab_write_pop    = !fab_empty && !(fab_to_req && fab_write_ok && link_writes_req);
+  assign fab_write_pop    = !fab_empty && !(fab_to_req && fab_write_ok && link_writes_req) &&
+                            !fab_write_hold;
 
   always_comb begin
     req_wen   = 1'b0;

@@ -7,10 +7,12 @@ module sfx_in_home_ack
     input logic isolated,
 
     // UNMATCHED HOME DATA
-    input logic unmatched,
+    input  logic     candidate,  // head matches no entry, popped or not
+    input  logic     unmatched,
     /* verilator lint_off UNUSEDSIGNAL */
-    input fab_dat_t data,  // header only
+    input  fab_dat_t data,       // header only
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic     data_hold,  // keep the head until the queue has room
 
     // COMPACK TABLE
     input  logic     ack_rsp_valid,
@@ -29,8 +31,9 @@ module sfx_in_home_ack
   } sink_t;
 
   // While isolated, home data that matches no entry still gets its CompAck so
-  // that the home agent unlocks the line. Data beyond the queue depth is
-  // dropped, which the home agent's own reset handling covers.
+  // that the home agent unlocks the line. A first beat that finds the queue
+  // full stays at the head of the data queue until an entry drains.
+  logic  sink_want;
   logic  sink_push;
   sink_t sink_head;
   logic  sink_empty;
@@ -38,7 +41,9 @@ module sfx_in_home_ack
   logic  ack_hold_q;
   logic  sink_first;
 
-  assign sink_push = unmatched && isolated && data.op == FDAT_DATA && !data.beat && !sink_full;
+  assign sink_want = isolated && data.op == FDAT_DATA && !data.beat;
+  assign sink_push = unmatched && sink_want;
+  assign data_hold = candidate && sink_want && sink_full;
 
   // queue status outputs that are not needed here stay open
   /* verilator lint_off PINCONNECTEMPTY */

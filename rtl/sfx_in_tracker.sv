@@ -149,6 +149,7 @@ module sfx_in_tracker
   fab_dat_t                            fab_write;
   logic                                fab_write_ok;
   logic                                fab_write_pop;
+  logic                                fab_write_hold;
   logic                                link_done_valid;
   in_buffer_e                          link_done_buffer;
   logic             [  IN_INDEX_W-1:0] link_done_index;
@@ -345,6 +346,7 @@ module sfx_in_tracker
       .fab_write       (fab_write),
       .fab_write_ok    (fab_write_ok),
       .fab_write_pop   (fab_write_pop),
+      .fab_write_hold  (fab_write_hold),
       .link_job_valid  (link_job.valid),
       .link_job_ready  (link_job.ready),
       .link_job        (link_job.data),
@@ -617,8 +619,10 @@ module sfx_in_tracker
       .clk          (clk),
       .rst_n        (rst_n),
       .isolated     (cfg.isolated),
+      .candidate    (fab_write_valid && !fab_write_ok),
       .unmatched    (fab_write_unmatched),
       .data         (fab_write),
+      .data_hold    (fab_write_hold),
       .ack_rsp_valid(ack_rsp_valid),
       .ack_rsp_ready(ack_rsp_ready),
       .ack_rsp      (ack_rsp),

@@ -602,13 +602,14 @@ module tb_inbound;
 
   // ready of the DUT outputs, with optional random backpressure
   bit local_snoop_stall = 0;  // the fabric takes a bridge snoop one cycle in eight
+  bit home_rsp_stall = 0;  // the fabric takes no bridge response
   always @(posedge clk) begin
     it_ls_rsp.ready <= ($urandom_range(99) >= backpressure);
     it_ls_dat.ready <= ($urandom_range(99) >= backpressure);
     it_fp_req.ready <= ($urandom_range(99) >= backpressure);
     it_fp_snp.ready <= local_snoop_stall ? (cycle % 8 == 7) :
         ($urandom_range(99) >= backpressure);
-    it_fp_rsp.ready <= ($urandom_range(99) >= backpressure);
+    it_fp_rsp.ready <= !home_rsp_stall && ($urandom_range(99) >= backpressure);
     it_fp_dat.ready <= ($urandom_range(99) >= backpressure);
     xs_fp_req.ready <= ($urandom_range(99) >= backpressure);
     xs_fp_rsp.ready <= ($urandom_range(99) >= backpressure);
@@ -1884,6 +1885,44 @@ module tb_inbound;
     if (snoops_seen != 0 || it_link_flits != 0) fail("isolated bridge sent link traffic");
   endtask
 
+  task automatic t_isolated_sink_full(bit evict);
+    // more unmatched home data than the CompAck sink holds, with the bridge's
+    // responses stalled, so that the sink fills and later data must wait
+    localparam int LINES = 10;
+    cfg.isolated <= 1'b1;
+    home_rsp_stall = 1;
+    cycles(2);
+    for (int n = 0; n < LINES; n++) begin
+      line_addr_t a = line_at(25, n + 1);
+      home_tag_t ht = home_tag_t'(8'hC0 + n);
+      tag_t txn = evict ? '{space: TAG_EVICT, index: 6'(n)} : '{space: TAG_IN, index: 6'(n + 20)};
+      htxn_t t = '{kind: H_PROXY_READ, step: HS_DATA_SENT, addr: a, txn: txn, own: 0,
+                   to_export: 0, home_tag: ht, snoop_beats: 0, snoop_data: 0, snoop_shared: 0,
+                   snoop_poison: 0, answered: 1, wb_beats: 0, wb_cancel: 0, snoop_value: 0};
+      htxn.push_back(t);
+      for (int b = 0; b < 2; b++) begin
+        fab_dat_t d = '0;
+        d.op = FDAT_DATA;
+        d.dst = NODE_BRIDGE;
+        d.src = HOME_NODE;
+        d.tag = txn;
+        d.home_tag = ht;
+        d.state = 2'(GRANT_E);
+        d.beat = 1'(b);
+        d.addr = a;
+        q_fp_it_dat.push_back(d);
+      end
+    end
+    cycles(200);
+    if (home_compacks != 0) fail("CompAck sent while the response port was stalled");
+    home_rsp_stall = 0;
+    wait_idle();
+    if (home_compacks != LINES)
+      fail($sformatf("isolated bridge acknowledged %0d of %0d unmatched home data lines",
+                     home_compacks, LINES));
+    if (snoops_seen != 0 || it_link_flits != 0) fail("isolated bridge sent link traffic");
+  endtask
+
   task automatic t_link_down();
     // the requester's link fails while its read is at the home agent
     int e;
@@ -2343,6 +2382,8 @@ module tb_inbound;
       "snoop_before_ready": begin
       end
       "isolated": t_isolated();
+      "isolated_sink_full": t_isolated_sink_full(0);
+      "isolated_evict_data": t_isolated_sink_full(1);
       "link_down": t_link_down();
       "stress_pool", "stress_pool_bp": t_stress_pool();
       "compack_before_move": t_compack_before_move();
