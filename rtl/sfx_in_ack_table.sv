@@ -2,7 +2,9 @@
 module sfx_in_ack_table
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    parameter int ACK_SLOTS = ACK_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
     input logic [MAX_SOCKETS-1:0] socket_usable,
@@ -32,10 +34,10 @@ module sfx_in_ack_table
     input  logic                         append_valid,
     input  logic       [ACK_INDEX_W-1:0] append_index,
     input  logic       [ IN_INDEX_W-1:0] append_next,
-    output logic       [ACK_ENTRIES-1:0] cam_valid,
-    output logic       [ACK_ENTRIES-1:0] cam_has_next,
-    output logic       [ IN_INDEX_W-1:0] cam_next       [ACK_ENTRIES],
-    output line_addr_t                   cam_addr       [ACK_ENTRIES],
+    output logic       [  ACK_SLOTS-1:0] cam_valid,
+    output logic       [  ACK_SLOTS-1:0] cam_has_next,
+    output logic       [ IN_INDEX_W-1:0] cam_next       [ACK_SLOTS],
+    output line_addr_t                   cam_addr       [ACK_SLOTS],
     output logic                         retire_valid,
     output logic       [ACK_INDEX_W-1:0] retire_index,
     output logic                         retire_has_next,
@@ -91,8 +93,8 @@ module sfx_in_ack_table
     logic [IN_INDEX_W-1:0] next;
   } ack_entry_t;
 
-  ack_entry_t                   entry_q     [ACK_ENTRIES];
-  ack_entry_t                   entry_d     [ACK_ENTRIES];
+  ack_entry_t                   entry_q     [ACK_SLOTS];
+  ack_entry_t                   entry_d     [ACK_SLOTS];
 
   // ---------------------------------------------------------------------------
   // SELECTION
@@ -114,7 +116,7 @@ module sfx_in_ack_table
     done_index  = '0;
     match_found = 1'b0;
     match_index = '0;
-    for (int k = ACK_ENTRIES - 1; k >= 0; k--) begin
+    for (int k = ACK_SLOTS - 1; k >= 0; k--) begin
       if (entry_q[k].state == AK_FREE) begin
         free_found  = 1'b1;
         alloc_index = ACK_INDEX_W'(k);
@@ -141,31 +143,43 @@ module sfx_in_ack_table
                                                       logic [ACK_INDEX_W-1:0] offset);
     logic [ACK_INDEX_W:0] sum;
     sum = {1'b0, base} + {1'b0, offset};
-    if (sum >= (ACK_INDEX_W + 1)'(ACK_ENTRIES)) begin
-      sum = sum - (ACK_INDEX_W + 1)'(ACK_ENTRIES);
+    if (sum >= (ACK_INDEX_W + 1)'(ACK_SLOTS)) begin
+      sum = sum - (ACK_INDEX_W + 1)'(ACK_SLOTS);
     end
     return sum[ACK_INDEX_W-1:0];
   endfunction
 
-  always_comb begin
-    write_found = 1'b0;
-    write_index = '0;
-    send_found  = 1'b0;
-    send_index  = '0;
-    for (int n = ACK_ENTRIES - 1; n >= 0; n--) begin
-      logic [ACK_INDEX_W-1:0] k;
-      k = wrap_add(write_pointer_q, ACK_INDEX_W'(n));
-      if (entry_q[k].state == AK_WRITE && entry_q[k].pinned) begin
-        write_found = 1'b1;
-        write_index = k;
-      end
-      k = wrap_add(send_pointer_q, ACK_INDEX_W'(n));
-      if (entry_q[k].state == AK_SEND) begin
-        send_found = 1'b1;
-        send_index = k;
+  function automatic logic [ACK_INDEX_W:0] lowest(logic [ACK_SLOTS-1:0] vec);
+    logic [ACK_INDEX_W:0] result;
+    result = '0;
+    for (int k = ACK_SLOTS - 1; k >= 0; k--) begin
+      if (vec[k]) begin
+        result = {1'b1, ACK_INDEX_W'(k)};
       end
     end
+    return result;
+  endfunction
+
+  // first requesting entry at or after the pointer, in wrapping order
+  function automatic logic [ACK_INDEX_W:0] rotate(logic [ACK_SLOTS-1:0] vec,
+                                                  logic [ACK_INDEX_W-1:0] pointer);
+    logic [ACK_SLOTS-1:0] upper;
+    upper = vec & ~((ACK_SLOTS'(1) << pointer) - 1'b1);
+    return (|upper) ? lowest(upper) : lowest(vec);
+  endfunction
+
+  logic [ACK_SLOTS-1:0] want_write;
+  logic [ACK_SLOTS-1:0] want_send;
+
+  always_comb begin
+    for (int k = 0; k < ACK_SLOTS; k++) begin
+      want_write[k] = entry_q[k].state == AK_WRITE && entry_q[k].pinned;
+      want_send[k]  = entry_q[k].state == AK_SEND;
+    end
   end
+
+  assign {write_found, write_index} = rotate(want_write, write_pointer_q);
+  assign {send_found, send_index}   = rotate(want_send, send_pointer_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +249,7 @@ module sfx_in_ack_table
   assign retire_has_next = done_sel.in_cam && done_sel.has_next;
   assign retire_next     = done_sel.next;
 
-  for (genvar k = 0; k < ACK_ENTRIES; k++) begin : g_cam
+  for (genvar k = 0; k < ACK_SLOTS; k++) begin : g_cam
     assign cam_valid[k]    = entry_q[k].in_cam;
     assign cam_has_next[k] = entry_q[k].has_next;
     assign cam_next[k]     = entry_q[k].next;
@@ -246,7 +260,7 @@ module sfx_in_ack_table
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
   always_comb begin
-    for (int k = 0; k < ACK_ENTRIES; k++) begin
+    for (int k = 0; k < ACK_SLOTS; k++) begin
       entry_d[k] = entry_q[k];
       unique case (entry_q[k].state)
         AK_FREE: begin
@@ -321,7 +335,7 @@ module sfx_in_ack_table
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < ACK_ENTRIES; k++) begin
+    for (int k = 0; k < ACK_SLOTS; k++) begin
       if (!rst_n) begin
         entry_q[k].state  <= AK_FREE;
         entry_q[k].in_cam <= 1'b0;

@@ -2,7 +2,10 @@
 module sfx_in_alloc
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    parameter int ENTRIES   = IN_ENTRIES,
+    parameter int ACK_SLOTS = ACK_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
     sfx_cfg_if.user cfg,
@@ -12,12 +15,12 @@ module sfx_in_alloc
     sfx_stream_if.dst link_req_in,
 
     // LINE CAM CONTENTS
-    input logic [IN_ENTRIES-1:0] req_cam_valid,
-    input logic [IN_ENTRIES-1:0] req_cam_has_next,
-    input line_addr_t req_cam_addr[IN_ENTRIES],
-    input logic [ACK_ENTRIES-1:0] ack_cam_valid,
-    input logic [ACK_ENTRIES-1:0] ack_cam_has_next,
-    input line_addr_t ack_cam_addr[ACK_ENTRIES],
+    input logic [ENTRIES-1:0] req_cam_valid,
+    input logic [ENTRIES-1:0] req_cam_has_next,
+    input line_addr_t req_cam_addr[ENTRIES],
+    input logic [ACK_SLOTS-1:0] ack_cam_valid,
+    input logic [ACK_SLOTS-1:0] ack_cam_has_next,
+    input line_addr_t ack_cam_addr[ACK_SLOTS],
 
     // OWNERSHIP EVENTS OF THIS CYCLE
     input logic req_retire_valid,
@@ -58,8 +61,8 @@ module sfx_in_alloc
   // ---------------------------------------------------------------------------
   logic s1_valid_q;
   link_msg_t s1_msg_q;
-  logic [IN_ENTRIES-1:0] s1_tail_req;
-  logic [ACK_ENTRIES-1:0] s1_tail_ack;
+  logic [ENTRIES-1:0] s1_tail_req;
+  logic [ACK_SLOTS-1:0] s1_tail_ack;
   logic s1_decode_hit;
   socket_t s1_decode_home;
 
@@ -79,12 +82,12 @@ module sfx_in_alloc
     end
   end
 
-  for (genvar i = 0; i < IN_ENTRIES; i++) begin : g_req_cam
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_req_cam
     assign s1_tail_req[i] = req_cam_valid[i] && !req_cam_has_next[i] &&
                             req_cam_addr[i] == s1_msg_q.addr;
   end
 
-  for (genvar k = 0; k < ACK_ENTRIES; k++) begin : g_ack_cam
+  for (genvar k = 0; k < ACK_SLOTS; k++) begin : g_ack_cam
     assign s1_tail_ack[k] = ack_cam_valid[k] && !ack_cam_has_next[k] &&
                             ack_cam_addr[k] == s1_msg_q.addr;
   end
@@ -102,15 +105,15 @@ module sfx_in_alloc
   // ---------------------------------------------------------------------------
   // EVENTS AS ONE-HOT VECTORS
   // ---------------------------------------------------------------------------
-  logic [ IN_ENTRIES-1:0] retire_req_vec;
-  logic [ IN_ENTRIES-1:0] move_req_vec;
-  logic [ACK_ENTRIES-1:0] retire_ack_vec;
-  logic [ACK_ENTRIES-1:0] move_ack_vec;
+  logic [  ENTRIES-1:0] retire_req_vec;
+  logic [  ENTRIES-1:0] move_req_vec;
+  logic [ACK_SLOTS-1:0] retire_ack_vec;
+  logic [ACK_SLOTS-1:0] move_ack_vec;
 
-  assign retire_req_vec = req_retire_valid ? IN_ENTRIES'(1) << req_retire_index : '0;
-  assign move_req_vec   = move_valid ? IN_ENTRIES'(1) << move_req_index : '0;
-  assign retire_ack_vec = ack_retire_valid ? ACK_ENTRIES'(1) << ack_retire_index : '0;
-  assign move_ack_vec   = move_valid ? ACK_ENTRIES'(1) << move_ack_index : '0;
+  assign retire_req_vec = req_retire_valid ? ENTRIES'(1) << req_retire_index : '0;
+  assign move_req_vec   = move_valid ? ENTRIES'(1) << move_req_index : '0;
+  assign retire_ack_vec = ack_retire_valid ? ACK_SLOTS'(1) << ack_retire_index : '0;
+  assign move_ack_vec   = move_valid ? ACK_SLOTS'(1) << move_ack_index : '0;
 
   // ---------------------------------------------------------------------------
   // STAGE 2: ALLOCATION
@@ -118,14 +121,14 @@ module sfx_in_alloc
   logic s2_valid_q;
   link_msg_t s2_msg_q;
   logic s2_not_home_q;
-  logic [IN_ENTRIES-1:0] s2_tail_req_q;
-  logic [ACK_ENTRIES-1:0] s2_tail_ack_q;
-  logic [IN_ENTRIES-1:0] s2_tail_req;
-  logic [ACK_ENTRIES-1:0] s2_tail_ack;
+  logic [ENTRIES-1:0] s2_tail_req_q;
+  logic [ACK_SLOTS-1:0] s2_tail_ack_q;
+  logic [ENTRIES-1:0] s2_tail_req;
+  logic [ACK_SLOTS-1:0] s2_tail_ack;
   logic s2_moved_tail;
   logic same_line_alloc;
-  logic [IN_ENTRIES-1:0] s1_tail_req_next;
-  logic [ACK_ENTRIES-1:0] s1_tail_ack_next;
+  logic [ENTRIES-1:0] s1_tail_req_next;
+  logic [ACK_SLOTS-1:0] s1_tail_ack_next;
 
   // The CAM result of stage 1 misses the ownership events of its own cycle and
   // of the allocation cycle, so both are applied to the tail vector here.
@@ -134,7 +137,7 @@ module sfx_in_alloc
   assign s2_tail_ack = (s2_tail_ack_q & ~retire_ack_vec) | (s2_moved_tail ? move_ack_vec : '0);
 
   assign same_line_alloc = alloc_valid && !alloc_not_home && s2_msg_q.addr == s1_msg_q.addr;
-  assign s1_tail_req_next = same_line_alloc ? IN_ENTRIES'(1) << alloc_index :
+  assign s1_tail_req_next = same_line_alloc ? ENTRIES'(1) << alloc_index :
                             s1_tail_req & ~retire_req_vec & ~move_req_vec;
   assign s1_tail_ack_next = same_line_alloc ? '0 :
                             (s1_tail_ack & ~retire_ack_vec) |
@@ -165,12 +168,12 @@ module sfx_in_alloc
     alloc_park        = !s2_not_home_q && (|s2_tail_req || |s2_tail_ack);
     alloc_tail_is_ack = !(|s2_tail_req);
     alloc_tail_index  = '0;
-    for (int i = IN_ENTRIES - 1; i >= 0; i--) begin
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (s2_tail_req[i]) begin
         alloc_tail_index = IN_INDEX_W'(i);
       end
     end
-    for (int k = ACK_ENTRIES - 1; k >= 0; k--) begin
+    for (int k = ACK_SLOTS - 1; k >= 0; k--) begin
       if (s2_tail_ack[k] && alloc_tail_is_ack) begin
         alloc_tail_index = IN_INDEX_W'(k);
       end

@@ -2,7 +2,10 @@
 module sfx_in_data
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    parameter int ENTRIES = IN_ENTRIES,
+    parameter int SNOOP_ENTRIES = RSNP_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -36,8 +39,8 @@ module sfx_in_data
            sfx_stream_if.src                  fab_dat_out
 );
 
-  localparam int REQ_ROWS = IN_ENTRIES * BEATS_PER_LINE;
-  localparam int SNP_ROWS = RSNP_ENTRIES * BEATS_PER_LINE * 2;  // macro depth, upper half unused
+  localparam int REQ_ROWS = ENTRIES * BEATS_PER_LINE;
+  localparam int SNP_ROWS = SNOOP_ENTRIES * BEATS_PER_LINE * 2;  // macro depth, upper half unused
   localparam int REQ_ROW_W = $clog2(REQ_ROWS);
   localparam int SNP_ROW_W = $clog2(SNP_ROWS);
   localparam int FAB_QUEUE_DEPTH = 4;
@@ -133,13 +136,13 @@ module sfx_in_data
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign fab_dat_in.ready = rst_n && !fab_full;
-  assign fab_write_valid  = !fab_empty;
-  assign fab_write        = fab_head;
+  assign fab_write_valid = !fab_empty;
+  assign fab_write = fab_head;
 
   // Link data owns the request buffer write port, so fabric data bound for it
   // waits a cycle whenever a link flit is written.
-  assign fab_head_tag     = tag_t'(fab_head.tag);
-  assign fab_to_req       = fab_head_tag.space == TAG_IN;
+  assign fab_head_tag = tag_t'(fab_head.tag);
+  assign fab_to_req = fab_head_tag.space == TAG_IN;
   assign fab_write_pop    = !fab_empty && !(fab_to_req && fab_write_ok && link_writes_req) &&
                             !fab_write_hold;
 
@@ -160,7 +163,7 @@ module sfx_in_data
     end
     if (fab_write_pop && fab_write_ok && !fab_to_req) begin
       snp_wen   = 1'b1;
-      snp_waddr = {1'b0, fab_head_tag.index[RSNP_INDEX_W-1:0], fab_head.beat};
+      snp_waddr = SNP_ROW_W'({fab_head_tag.index[RSNP_INDEX_W-1:0], fab_head.beat});
     end
   end
 
@@ -393,7 +396,7 @@ module sfx_in_data
     end
     if (link_read && link_job_q.buffer == BUF_SNP) begin
       snp_ren   = 1'b1;
-      snp_raddr = {1'b0, link_job_q.index[RSNP_INDEX_W-1:0], link_beat_q};
+      snp_raddr = SNP_ROW_W'({link_job_q.index[RSNP_INDEX_W-1:0], link_beat_q});
     end
   end
 

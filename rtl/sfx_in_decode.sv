@@ -2,9 +2,11 @@
 module sfx_in_decode
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    parameter int ENTRIES = IN_ENTRIES
+) (
     input logic       isolated,
-    input req_entry_t entry_q [IN_ENTRIES],
+    input req_entry_t entry_q [ENTRIES],
 
     // LINK DATA
     input  logic      link_write_valid,
@@ -60,20 +62,34 @@ module sfx_in_decode
   req_entry_t fab_rsp_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a smaller build has no entry behind the upper tag indexes
+  function automatic logic in_range(logic [IN_INDEX_W-1:0] index);
+    return {1'b0, index} < (IN_INDEX_W + 1)'(ENTRIES);
+  endfunction
+
+  // Each tag names a request entry of this build or none.
+  logic link_write_known;
+  logic fab_write_known;
+  logic link_rsp_known;
+  logic fab_rsp_known;
+  logic done_known;
+
   // ---------------------------------------------------------------------------
   // DATA
   // ---------------------------------------------------------------------------
   assign link_write_tag = link_write.tag;
   assign link_write_entry = entry_q[link_write_tag.index];
   assign link_write_snoop = link_write.meta != DMETA_WB_DATA;
-  assign link_write_ok    = link_write_valid && link_write_tag.space == TAG_IN &&
+  assign link_write_known = link_write_tag.space == TAG_IN && in_range(link_write_tag.index);
+  assign link_write_ok    = link_write_valid && link_write_known &&
                             ((link_write_snoop && link_write_entry.state == RQ_RD_WAIT &&
                               !link_write_entry.done_seen) ||
                              (!link_write_snoop && link_write_entry.state == RQ_WB_DATA_WAIT));
 
   assign fab_write_tag = tag_t'(fab_write.tag);
   assign fab_write_entry = entry_q[fab_write_tag.index];
-  assign fab_write_mine  = fab_write_valid && fab_write_tag.space == TAG_IN &&
+  assign fab_write_known = fab_write_tag.space == TAG_IN && in_range(fab_write_tag.index);
+  assign fab_write_mine  = fab_write_valid && fab_write_known &&
                            fab_write.op == FDAT_DATA && fab_write_entry.state == RQ_RD_WAIT &&
                            !fab_write_entry.data_seen;
   assign fab_write_ok = fab_write_mine || rsnp_data_ok;
@@ -84,24 +100,27 @@ module sfx_in_decode
   // ---------------------------------------------------------------------------
   assign link_rsp_in.ready = 1'b1;
   assign link_rsp_tag = link_rsp_in.data.dst_tag;
+  assign link_rsp_known = link_rsp_tag.space == TAG_IN && in_range(link_rsp_tag.index);
   assign ack_in_valid = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_COMP_ACK);
   assign link_cancel_ok    = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_WB_CANCEL) &&
-                             link_rsp_tag.space == TAG_IN &&
+                             link_rsp_known &&
                              entry_q[link_rsp_tag.index].state == RQ_WB_DATA_WAIT;
 
   assign fab_rsp_in.ready = 1'b1;
   assign fab_rsp_entry = entry_q[fab_rsp_tag.index];
   assign fab_rsp_tag = tag_t'(fab_rsp_in.data.tag);
+  assign fab_rsp_known = fab_rsp_tag.space == TAG_IN && in_range(fab_rsp_tag.index);
   assign rsnp_answer_valid = fab_rsp_in.valid;
-  assign fab_rsp_mine      = fab_rsp_in.valid && fab_rsp_tag.space == TAG_IN &&
+  assign fab_rsp_mine      = fab_rsp_in.valid && fab_rsp_known &&
                              ((fab_rsp_in.data.op == FRSP_WB_GO && fab_rsp_entry.state == RQ_WB_GO_WAIT) ||
                               (fab_rsp_in.data.op == FRSP_ERR_COMP &&
                                (fab_rsp_entry.state == RQ_RD_WAIT || fab_rsp_entry.state == RQ_WB_GO_WAIT)));
 
   assign self_snoop_done.ready = 1'b1;
   assign done_index = self_snoop_done.data.index;
-  assign done_ok    = self_snoop_done.valid && entry_q[done_index].state == RQ_RD_WAIT &&
-                      !entry_q[done_index].done_seen;
+  assign done_known = in_range(done_index);
+  assign done_ok    = self_snoop_done.valid && done_known &&
+                      entry_q[done_index].state == RQ_RD_WAIT && !entry_q[done_index].done_seen;
 
   // ---------------------------------------------------------------------------
   // ERRORS

@@ -2,12 +2,14 @@
 module sfx_in_filter_port
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    parameter int ENTRIES = IN_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
     // REQUEST ENTRIES
-    input req_entry_t entry_q[IN_ENTRIES],
+    input req_entry_t entry_q[ENTRIES],
     input logic [IN_INDEX_W:0] write_sel,
     input logic [IN_INDEX_W:0] check_sel,
     input logic [IN_INDEX_W:0] move_sel,
@@ -21,7 +23,7 @@ module sfx_in_filter_port
     // MOVES INTO THE COMPACK TABLE AND PIN RELEASES
     output logic                   move_valid,
     output logic                   pin_drop_valid,
-    output logic                   move_stall,  // offered and not taken
+    output logic                   move_stall,      // offered and not taken
     output logic [ IN_INDEX_W-1:0] move_req_index,
     output logic [ACK_INDEX_W-1:0] move_ack_index,
 
@@ -143,21 +145,21 @@ module sfx_in_filter_port
   assign move_req_index = move_sel[IN_INDEX_W-1:0];
   assign move_entry_sel = entry_q[move_req_index];
   assign move_ack_index = move_entry_sel.ack_index;
-  assign move_to_ack    = move_entry_sel.state == RQ_RD_MOVE;
+  assign move_to_ack = move_entry_sel.state == RQ_RD_MOVE;
 
   // A stale or cancelled writeback drops its pin without writing, because the
   // entry it read may have been rewritten by a foreign snoop since. An unpinned
   // read moves to the CompAck table without a filter move.
-  assign filter.move_valid  = move_sel[IN_INDEX_W] && move_entry_sel.pinned;
-  assign filter.move_addr   = move_entry_sel.addr;
-  assign filter.move_pin    = PIN_W'(PIN_IN_BASE) + PIN_W'(move_req_index);
+  assign filter.move_valid = move_sel[IN_INDEX_W] && move_entry_sel.pinned;
+  assign filter.move_addr = move_entry_sel.addr;
+  assign filter.move_pin = PIN_W'(PIN_IN_BASE) + PIN_W'(move_req_index);
   assign filter.move_pin_to = move_to_ack ? PIN_W'(PIN_ACK_BASE) + PIN_W'(move_ack_index) :
                               PIN_RELEASE;
 
-  assign move_taken     = move_sel[IN_INDEX_W] && (!move_entry_sel.pinned || filter.move_ready);
-  assign move_valid     = move_taken && move_to_ack;
+  assign move_taken = move_sel[IN_INDEX_W] && (!move_entry_sel.pinned || filter.move_ready);
+  assign move_valid = move_taken && move_to_ack;
   assign pin_drop_valid = move_taken && !move_to_ack;
-  assign move_stall     = filter.move_valid && !filter.move_ready;
+  assign move_stall = filter.move_valid && !filter.move_ready;
 
   // ---------------------------------------------------------------------------
   // RESPONSES

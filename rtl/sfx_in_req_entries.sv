@@ -3,7 +3,8 @@ module sfx_in_req_entries
   import sfx_pkg::*;
   import sfx_in_pkg::*;
 #(
-    parameter int SOCKETS = 2
+    parameter int SOCKETS = 2,
+    parameter int ENTRIES = IN_ENTRIES
 ) (
     // free-running clock, sampled only by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
@@ -16,12 +17,12 @@ module sfx_in_req_entries
     input  logic    [     GROUPS-1:0] group_clk,
 
     // CONTENTS AND SELECTIONS
-    output req_entry_t                  entry_q     [IN_ENTRIES],
-    output logic       [IN_ENTRIES-1:0] cam_valid,
-    output logic       [IN_ENTRIES-1:0] cam_has_next,
-    output logic       [IN_INDEX_W-1:0] cam_next    [IN_ENTRIES],
-    output line_addr_t                  cam_addr    [IN_ENTRIES],
-    output logic       [IN_ENTRIES-1:0] parked,
+    output req_entry_t                  entry_q     [ENTRIES],
+    output logic       [   ENTRIES-1:0] cam_valid,
+    output logic       [   ENTRIES-1:0] cam_has_next,
+    output logic       [IN_INDEX_W-1:0] cam_next    [ENTRIES],
+    output line_addr_t                  cam_addr    [ENTRIES],
+    output logic       [   ENTRIES-1:0] parked,
     output logic       [  IN_INDEX_W:0] free_sel,
     output logic       [  IN_INDEX_W:0] search_sel,
     output logic       [  IN_INDEX_W:0] fab_req_sel,
@@ -131,13 +132,15 @@ module sfx_in_req_entries
     output self_snoop_data_t snoop_report
 );
 
+  localparam int GROUP_ENTRIES = ENTRIES / GROUPS;
+
   // ---------------------------------------------------------------------------
   // STATE CLASSES AND SELECTION
   // ---------------------------------------------------------------------------
-  function automatic logic [IN_INDEX_W:0] lowest(logic [IN_ENTRIES-1:0] vec);
+  function automatic logic [IN_INDEX_W:0] lowest(logic [ENTRIES-1:0] vec);
     logic [IN_INDEX_W:0] result;
     result = '0;
-    for (int i = IN_ENTRIES - 1; i >= 0; i--) begin
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (vec[i]) begin
         result = {1'b1, IN_INDEX_W'(i)};
       end
@@ -145,20 +148,20 @@ module sfx_in_req_entries
     return result;
   endfunction
 
-  logic [IN_ENTRIES-1:0] want_search;
-  logic [IN_ENTRIES-1:0] want_fab_req;
-  logic [IN_ENTRIES-1:0] want_link_rsp;
-  logic [IN_ENTRIES-1:0] want_send;
-  logic [IN_ENTRIES-1:0] want_fab_job;
-  logic [IN_ENTRIES-1:0] want_filter_write;
-  logic [IN_ENTRIES-1:0] want_filter_check;
-  logic [IN_ENTRIES-1:0] want_filter_move;
-  logic [IN_ENTRIES-1:0] is_done;
+  logic [ENTRIES-1:0] want_search;
+  logic [ENTRIES-1:0] want_fab_req;
+  logic [ENTRIES-1:0] want_link_rsp;
+  logic [ENTRIES-1:0] want_send;
+  logic [ENTRIES-1:0] want_fab_job;
+  logic [ENTRIES-1:0] want_filter_write;
+  logic [ENTRIES-1:0] want_filter_check;
+  logic [ENTRIES-1:0] want_filter_move;
+  logic [ENTRIES-1:0] is_done;
 
-  logic [IN_ENTRIES-1:0] is_free;
+  logic [ENTRIES-1:0] is_free;
 
   always_comb begin
-    for (int i = 0; i < IN_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       req_state_e st;
       logic usable;
       st = entry_q[i].state;
@@ -171,8 +174,7 @@ module sfx_in_req_entries
                                         st == RQ_WB_PULL || st == RQ_WB_COMP);
       want_send[i] = st == RQ_RD_SEND;
       want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
-      want_filter_write[i] = entry_q[i].pinned &&
-                             (st == RQ_RD_ERR_RELEASE || st == RQ_WB_WRITE);
+      want_filter_write[i] = entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_WRITE);
       want_filter_check[i] = st == RQ_WB_CHECK;
       want_filter_move[i] = st == RQ_RD_MOVE ||
                             (entry_q[i].pinned && (st == RQ_WB_RELEASE || st == RQ_WB_CANCEL_RELEASE));
@@ -189,10 +191,10 @@ module sfx_in_req_entries
 
   // Allocation and retirement take the lowest entry, so light load keeps the
   // upper groups gated. The ports rotate, so that no entry waits forever.
-  function automatic logic [IN_INDEX_W:0] rotate(logic [IN_ENTRIES-1:0] vec,
+  function automatic logic [IN_INDEX_W:0] rotate(logic [ENTRIES-1:0] vec,
                                                  logic [IN_INDEX_W-1:0] pointer);
-    logic [IN_ENTRIES-1:0] upper;
-    upper = vec & ~((IN_ENTRIES'(1) << pointer) - 1'b1);
+    logic [ENTRIES-1:0] upper;
+    upper = vec & ~((ENTRIES'(1) << pointer) - 1'b1);
     return (|upper) ? lowest(upper) : lowest(vec);
   endfunction
 
@@ -265,13 +267,13 @@ module sfx_in_req_entries
   // ---------------------------------------------------------------------------
   // REQUEST ENTRY UPDATE
   // ---------------------------------------------------------------------------
-  logic       [IN_ENTRIES-1:0] wake_vec;
+  logic       [ENTRIES-1:0] wake_vec;
   // a selected entry is read field by field
   /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t                  done_entry;
+  req_entry_t               done_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  req_entry_t                  entry_d    [IN_ENTRIES];
-  logic       [IN_ENTRIES-1:0] touch;
+  req_entry_t               entry_d    [ENTRIES];
+  logic       [ENTRIES-1:0] touch;
 
   assign done_entry       = entry_q[done_sel[IN_INDEX_W-1:0]];
   assign req_retire_valid = done_sel[IN_INDEX_W] && done_entry.in_cam;
@@ -297,7 +299,7 @@ module sfx_in_req_entries
   always_comb begin
     snoop_report_push = 1'b0;
     snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
-    for (int i = 0; i < IN_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       logic field_touch;
       field_touch = 1'b0;
       entry_d[i]  = entry_q[i];
@@ -558,24 +560,24 @@ module sfx_in_req_entries
   // GATED ENTRY FLOPS
   // ---------------------------------------------------------------------------
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    req_entry_t group_q[GROUP_SIZE];
+    req_entry_t group_q[GROUP_ENTRIES];
 
-    assign group_req[g] = !rst_n || |touch[g*GROUP_SIZE+:GROUP_SIZE];
+    assign group_req[g] = !rst_n || |touch[g*GROUP_ENTRIES+:GROUP_ENTRIES];
 
     always_ff @(posedge group_clk[g]) begin
-      for (int j = 0; j < GROUP_SIZE; j++) begin
+      for (int j = 0; j < GROUP_ENTRIES; j++) begin
         if (!rst_n) begin
           group_q[j].state    <= RQ_FREE;
           group_q[j].in_cam   <= 1'b0;
           group_q[j].has_next <= 1'b0;
-        end else if (touch[g*GROUP_SIZE+j]) begin
-          group_q[j] <= entry_d[g*GROUP_SIZE+j];
+        end else if (touch[g*GROUP_ENTRIES+j]) begin
+          group_q[j] <= entry_d[g*GROUP_ENTRIES+j];
         end
       end
     end
 
-    for (genvar j = 0; j < GROUP_SIZE; j++) begin : g_entry
-      assign entry_q[g*GROUP_SIZE+j] = group_q[j];
+    for (genvar j = 0; j < GROUP_ENTRIES; j++) begin : g_entry
+      assign entry_q[g*GROUP_ENTRIES+j] = group_q[j];
     end
   end
 

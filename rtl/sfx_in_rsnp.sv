@@ -2,7 +2,9 @@
 module sfx_in_rsnp
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    parameter int SNOOP_ENTRIES = RSNP_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
     input logic isolated,
@@ -67,8 +69,8 @@ module sfx_in_rsnp
     logic [BACKOFF_W-1:0] backoff;
   } rsnp_entry_t;
 
-  rsnp_entry_t                    entry_q          [RSNP_ENTRIES];
-  rsnp_entry_t                    entry_d          [RSNP_ENTRIES];
+  rsnp_entry_t                    entry_q          [SNOOP_ENTRIES];
+  rsnp_entry_t                    entry_d          [SNOOP_ENTRIES];
 
   // ---------------------------------------------------------------------------
   // SELECTION
@@ -94,53 +96,49 @@ module sfx_in_rsnp
   logic        [RSNP_INDEX_W-1:0] rsp_pointer_q;
   logic        [RSNP_INDEX_W-1:0] job_pointer_q;
 
-  always_comb begin
-    free_found   = 1'b0;
-    free_index   = '0;
-    search_found = 1'b0;
-    search_index = '0;
-    snoop_found  = 1'b0;
-    snoop_index  = '0;
-    rsp_found    = 1'b0;
-    rsp_index    = '0;
-    job_found    = 1'b0;
-    job_index    = '0;
-    done_found   = 1'b0;
-    done_index   = '0;
-    for (int s = RSNP_ENTRIES - 1; s >= 0; s--) begin
-      if (entry_q[s].state == RS_FREE) begin
-        free_found = 1'b1;
-        free_index = RSNP_INDEX_W'(s);
-      end
-      if (entry_q[s].state == RS_DONE) begin
-        done_found = 1'b1;
-        done_index = RSNP_INDEX_W'(s);
+  function automatic logic [RSNP_INDEX_W:0] lowest(logic [SNOOP_ENTRIES-1:0] vec);
+    logic [RSNP_INDEX_W:0] result;
+    result = '0;
+    for (int s = SNOOP_ENTRIES - 1; s >= 0; s--) begin
+      if (vec[s]) begin
+        result = {1'b1, RSNP_INDEX_W'(s)};
       end
     end
-    for (int n = RSNP_ENTRIES - 1; n >= 0; n--) begin
-      logic [RSNP_INDEX_W-1:0] k;
-      k = search_pointer_q + RSNP_INDEX_W'(n);
-      if (entry_q[k].state == RS_SEARCH || entry_q[k].state == RS_RESEARCH) begin
-        search_found = 1'b1;
-        search_index = k;
-      end
-      k = snoop_pointer_q + RSNP_INDEX_W'(n);
-      if (entry_q[k].state == RS_SNOOP) begin
-        snoop_found = 1'b1;
-        snoop_index = k;
-      end
-      k = rsp_pointer_q + RSNP_INDEX_W'(n);
-      if (entry_q[k].state == RS_REPLY_RSP) begin
-        rsp_found = 1'b1;
-        rsp_index = k;
-      end
-      k = job_pointer_q + RSNP_INDEX_W'(n);
-      if (entry_q[k].state == RS_REPLY_DATA) begin
-        job_found = 1'b1;
-        job_index = k;
-      end
+    return result;
+  endfunction
+
+  // first requesting entry at or after the pointer, in wrapping order
+  function automatic logic [RSNP_INDEX_W:0] rotate(logic [SNOOP_ENTRIES-1:0] vec,
+                                                   logic [RSNP_INDEX_W-1:0] pointer);
+    logic [SNOOP_ENTRIES-1:0] upper;
+    upper = vec & ~((SNOOP_ENTRIES'(1) << pointer) - 1'b1);
+    return (|upper) ? lowest(upper) : lowest(vec);
+  endfunction
+
+  logic [SNOOP_ENTRIES-1:0] is_free;
+  logic [SNOOP_ENTRIES-1:0] is_done;
+  logic [SNOOP_ENTRIES-1:0] want_search;
+  logic [SNOOP_ENTRIES-1:0] want_snoop;
+  logic [SNOOP_ENTRIES-1:0] want_rsp;
+  logic [SNOOP_ENTRIES-1:0] want_job;
+
+  always_comb begin
+    for (int s = 0; s < SNOOP_ENTRIES; s++) begin
+      is_free[s]     = entry_q[s].state == RS_FREE;
+      is_done[s]     = entry_q[s].state == RS_DONE;
+      want_search[s] = entry_q[s].state == RS_SEARCH || entry_q[s].state == RS_RESEARCH;
+      want_snoop[s]  = entry_q[s].state == RS_SNOOP;
+      want_rsp[s]    = entry_q[s].state == RS_REPLY_RSP;
+      want_job[s]    = entry_q[s].state == RS_REPLY_DATA;
     end
   end
+
+  assign {free_found, free_index}     = lowest(is_free);
+  assign {done_found, done_index}     = lowest(is_done);
+  assign {search_found, search_index} = rotate(want_search, search_pointer_q);
+  assign {snoop_found, snoop_index}   = rotate(want_snoop, snoop_pointer_q);
+  assign {rsp_found, rsp_index}       = rotate(want_rsp, rsp_pointer_q);
+  assign {job_found, job_index}       = rotate(want_job, job_pointer_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -232,12 +230,12 @@ module sfx_in_rsnp
   assign answer_tag = tag_t'(answer.tag);
   assign data_tag = tag_t'(data.tag);
   assign answer_ok  = answer_valid && answer_tag.space == TAG_SNP &&
-                      answer_tag.index < ENTRY_W'(RSNP_ENTRIES) &&
+                      answer_tag.index < ENTRY_W'(SNOOP_ENTRIES) &&
                       entry_q[answer_tag.index[RSNP_INDEX_W-1:0]].state == RS_ANSWER_WAIT &&
                       (answer.op == FRSP_SNP_I || answer.op == FRSP_SNP_S ||
                        answer.op == FRSP_SNP_POISON);
   assign data_ok    = data_valid && data_tag.space == TAG_SNP &&
-                      data_tag.index < ENTRY_W'(RSNP_ENTRIES) && data.op == FDAT_SNP_DATA &&
+                      data_tag.index < ENTRY_W'(SNOOP_ENTRIES) && data.op == FDAT_SNP_DATA &&
                       entry_q[data_tag.index[RSNP_INDEX_W-1:0]].state == RS_ANSWER_WAIT;
 
   // ---------------------------------------------------------------------------
@@ -245,7 +243,7 @@ module sfx_in_rsnp
   // ---------------------------------------------------------------------------
   always_comb begin
     snp_credit_return = '0;
-    for (int s = 0; s < RSNP_ENTRIES; s++) begin
+    for (int s = 0; s < SNOOP_ENTRIES; s++) begin
       entry_d[s] = entry_q[s];
       unique case (entry_q[s].state)
         RS_FREE: begin
@@ -354,7 +352,7 @@ module sfx_in_rsnp
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < RSNP_ENTRIES; s++) begin
+    for (int s = 0; s < SNOOP_ENTRIES; s++) begin
       if (!rst_n) begin
         entry_q[s].state <= RS_FREE;
       end else begin

@@ -2,10 +2,12 @@
 module sfx_in_send
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-(
+#(
+    parameter int ENTRIES = IN_ENTRIES
+) (
     input logic                         clk,
     input logic                         rst_n,
-    input req_entry_t                   entry_q      [IN_ENTRIES],
+    input req_entry_t                   entry_q      [ENTRIES],
     input logic       [MAX_SOCKETS-1:0] socket_usable,
 
     // SELECTED ENTRIES

@@ -3,8 +3,11 @@ module sfx_in_tracker
   import sfx_pkg::*;
   import sfx_in_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS       = 2,
+    parameter  int ENTRIES       = IN_ENTRIES,    // request entries
+    parameter  int ACK_SLOTS     = ACK_ENTRIES,   // CompAck table entries
+    parameter  int SNOOP_ENTRIES = RSNP_ENTRIES,  // remote snoop entries
+    localparam int LINKS         = SOCKETS - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,8 +44,25 @@ module sfx_in_tracker
   localparam int REPORT_DEPTH = 4;
   localparam int LINK_W = (LINKS > 1) ? $clog2(LINKS) : 1;
 
+  // ---------------------------------------------------------------------------
+  // SIZES
+  // ---------------------------------------------------------------------------
+  // Tag indexes, pin slots and the buffer macros are laid out for the package
+  // sizes, so a build may only use fewer entries.
+  if (ENTRIES > IN_ENTRIES || ENTRIES % GROUPS != 0 ||
+      ((ENTRIES / GROUPS) & (ENTRIES / GROUPS - 1)) != 0) begin : g_entries_check
+    $error("ENTRIES must be %0d times a power of two and at most %0d", GROUPS, IN_ENTRIES);
+  end
+  if (ACK_SLOTS > ACK_ENTRIES || ACK_SLOTS < 2) begin : g_ack_entries_check
+    $error("ACK_SLOTS must be from 2 to %0d", ACK_ENTRIES);
+  end
+  if (SNOOP_ENTRIES > RSNP_ENTRIES || SNOOP_ENTRIES < 16 ||
+      (SNOOP_ENTRIES & (SNOOP_ENTRIES - 1)) != 0) begin : g_rsnp_entries_check
+    $error("SNOOP_ENTRIES must be a power of two from 16 to %0d", RSNP_ENTRIES);
+  end
 
-  req_entry_t entry_q[IN_ENTRIES];
+
+  req_entry_t entry_q[ENTRIES];
 
   // ---------------------------------------------------------------------------
   // SOCKETS
@@ -62,14 +82,14 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // REQUEST ENTRY SELECTIONS
   // ---------------------------------------------------------------------------
-  logic             [  IN_ENTRIES-1:0] cam_valid;
-  logic             [  IN_ENTRIES-1:0] cam_has_next;
+  logic             [     ENTRIES-1:0] cam_valid;
+  logic             [     ENTRIES-1:0] cam_has_next;
   // next pointers and the parked flags are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [  IN_INDEX_W-1:0] cam_next            [ IN_ENTRIES];
-  logic             [  IN_ENTRIES-1:0] parked;
+  logic             [  IN_INDEX_W-1:0] cam_next            [  ENTRIES];
+  logic             [     ENTRIES-1:0] parked;
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t                          cam_addr            [ IN_ENTRIES];
+  line_addr_t                          cam_addr            [  ENTRIES];
   logic             [    IN_INDEX_W:0] free_sel;
   logic             [    IN_INDEX_W:0] search_sel;
   logic             [    IN_INDEX_W:0] fab_req_sel;
@@ -113,13 +133,13 @@ module sfx_in_tracker
   logic                                ack_alloc_ready;
   logic             [ ACK_INDEX_W-1:0] ack_alloc_index;
   logic                                ack_alloc_link_ok;
-  logic             [ ACK_ENTRIES-1:0] ack_cam_valid;
-  logic             [ ACK_ENTRIES-1:0] ack_cam_has_next;
+  logic             [   ACK_SLOTS-1:0] ack_cam_valid;
+  logic             [   ACK_SLOTS-1:0] ack_cam_has_next;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [  IN_INDEX_W-1:0] ack_cam_next        [ACK_ENTRIES];
+  logic             [  IN_INDEX_W-1:0] ack_cam_next        [ACK_SLOTS];
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t                          ack_cam_addr        [ACK_ENTRIES];
+  line_addr_t                          ack_cam_addr        [ACK_SLOTS];
   logic                                ack_retire_valid;
   logic             [ ACK_INDEX_W-1:0] ack_retire_index;
   logic                                ack_retire_has_next;
@@ -214,7 +234,10 @@ module sfx_in_tracker
       .rst_n(rst_n)
   );
 
-  sfx_in_alloc u_alloc (
+  sfx_in_alloc #(
+      .ENTRIES  (ENTRIES),
+      .ACK_SLOTS(ACK_SLOTS)
+  ) u_alloc (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
@@ -260,7 +283,9 @@ module sfx_in_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   assign send_entry = entry_q[send_sel[IN_INDEX_W-1:0]];
 
-  sfx_in_ack_table u_ack_table (
+  sfx_in_ack_table #(
+      .ACK_SLOTS(ACK_SLOTS)
+  ) u_ack_table (
       .clk              (clk),
       .rst_n            (rst_n),
       .socket_usable    (socket_usable),
@@ -308,7 +333,9 @@ module sfx_in_tracker
       .rsp              (ack_rsp)
   );
 
-  sfx_in_rsnp u_rsnp (
+  sfx_in_rsnp #(
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+  ) u_rsnp (
       .clk              (clk),
       .rst_n            (rst_n),
       .isolated         (cfg.isolated),
@@ -334,7 +361,10 @@ module sfx_in_tracker
       .job_done_index   (link_done_index)
   );
 
-  sfx_in_data u_data (
+  sfx_in_data #(
+      .ENTRIES(ENTRIES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+  ) u_data (
       .clk             (clk),
       .rst_n           (rst_n),
       .link_dat_in     (link_dat_in),
@@ -400,7 +430,9 @@ module sfx_in_tracker
   assign ack_write.data.pin   = ack_write_pin;
   assign ack_write_ready      = ack_write.ready;
 
-  sfx_in_filter_port u_filter_port (
+  sfx_in_filter_port #(
+      .ENTRIES(ENTRIES)
+  ) u_filter_port (
       .clk             (clk),
       .rst_n           (rst_n),
       .entry_q         (entry_q),
@@ -425,7 +457,9 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // OUTPUT MESSAGES AND DATA JOBS
   // ---------------------------------------------------------------------------
-  sfx_in_send u_send (
+  sfx_in_send #(
+      .ENTRIES(ENTRIES)
+  ) u_send (
       .clk              (clk),
       .rst_n            (rst_n),
       .entry_q          (entry_q),
@@ -451,7 +485,9 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // INBOUND MESSAGE DECODE
   // ---------------------------------------------------------------------------
-  sfx_in_decode u_decode (
+  sfx_in_decode #(
+      .ENTRIES(ENTRIES)
+  ) u_decode (
       .isolated           (cfg.isolated),
       .entry_q            (entry_q),
       .link_write_valid   (link_write_valid),
@@ -490,7 +526,8 @@ module sfx_in_tracker
   // REQUEST ENTRIES
   // ---------------------------------------------------------------------------
   sfx_in_req_entries #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS(SOCKETS),
+      .ENTRIES(ENTRIES)
   ) u_req_entries (
       .clk                (clk),
       .rst_n              (rst_n),
