@@ -3,18 +3,17 @@ module sfx_in_req_entries
   import sfx_pkg::*;
   import sfx_in_pkg::*;
 #(
-    parameter int SOCKETS = 2,
     parameter int ENTRIES = IN_ENTRIES
 ) (
     // free-running clock, sampled only by the bound checker
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                      clk,
+    input  logic                   clk,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      rst_n,
-    input  socket_t                   socket_id,
-    input  logic    [MAX_SOCKETS-1:0] socket_usable,
-    output logic    [     GROUPS-1:0] group_req,
-    input  logic    [     GROUPS-1:0] group_clk,
+    input  logic                   rst_n,
+    input  logic [   SOCKET_W-1:0] socket_index [MAX_SOCKETS],  // remote index of each socket
+    input  logic [MAX_SOCKETS-1:0] socket_usable,
+    output logic [     GROUPS-1:0] group_req,
+    input  logic [     GROUPS-1:0] group_clk,
 
     // CONTENTS AND SELECTIONS
     output req_entry_t                  entry_q     [ENTRIES],
@@ -309,7 +308,7 @@ module sfx_in_req_entries
           if (alloc_valid && alloc_index == IN_INDEX_W'(i)) begin
             entry_d[i]         = '0;
             entry_d[i].socket  = alloc_msg.socket;
-            entry_d[i].remote  = remote_index(alloc_msg.socket, socket_id, SOCKETS);
+            entry_d[i].remote  = socket_index[alloc_msg.socket];
             entry_d[i].wb      = alloc_msg.op == OP_W'(LREQ_WB);
             entry_d[i].own     = alloc_msg.op == OP_W'(LREQ_RD_OWN);
             entry_d[i].addr    = alloc_msg.addr;

@@ -68,14 +68,23 @@ module sfx_in_tracker
   // SOCKETS
   // ---------------------------------------------------------------------------
   logic [MAX_SOCKETS-1:0] socket_usable;
+  logic [MAX_SOCKETS-1:0] socket_remote_q;  // a remote socket of this build
+  logic [SOCKET_W-1:0] socket_index_q[MAX_SOCKETS];  // its remote index, also its link
+
+  // The socket map is registered so that cfg.socket_id stays off the entry
+  // paths. It follows the configuration every cycle and is settled once the
+  // bridge leaves reset.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < MAX_SOCKETS; s++) begin
+      socket_remote_q[s] <= s < SOCKETS && socket_t'(s) != cfg.socket_id;
+      socket_index_q[s]  <= remote_index(socket_t'(s), cfg.socket_id, SOCKETS);
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < MAX_SOCKETS; s++) begin
-      socket_usable[s] = 1'b0;
-      if (s < SOCKETS && socket_t'(s) != cfg.socket_id) begin
-        socket_usable[s] = link_usable[
-            LINK_W'(remote_index(socket_t'(s), cfg.socket_id, SOCKETS))] && !cfg.isolated;
-      end
+      socket_usable[s] = socket_remote_q[s] && link_usable[LINK_W'(socket_index_q[s])] &&
+                         !cfg.isolated;
     end
   end
 
@@ -526,12 +535,11 @@ module sfx_in_tracker
   // REQUEST ENTRIES
   // ---------------------------------------------------------------------------
   sfx_in_req_entries #(
-      .SOCKETS(SOCKETS),
       .ENTRIES(ENTRIES)
   ) u_req_entries (
       .clk                (clk),
       .rst_n              (rst_n),
-      .socket_id          (cfg.socket_id),
+      .socket_index       (socket_index_q),
       .socket_usable      (socket_usable),
       .group_req          (group_req),
       .group_clk          (group_clk),
