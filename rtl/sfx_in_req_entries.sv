@@ -132,6 +132,8 @@ module sfx_in_req_entries
 );
 
   localparam int GROUP_ENTRIES = ENTRIES / GROUPS;
+  localparam int GROUP_SHIFT = $clog2(GROUP_ENTRIES);  // index bits within a group
+  localparam int GROUP_W = $clog2(GROUPS);
 
   // ---------------------------------------------------------------------------
   // STATE CLASSES AND SELECTION
@@ -299,9 +301,7 @@ module sfx_in_req_entries
     snoop_report_push = 1'b0;
     snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
     for (int i = 0; i < ENTRIES; i++) begin
-      logic field_touch;
-      field_touch = 1'b0;
-      entry_d[i]  = entry_q[i];
+      entry_d[i] = entry_q[i];
 
       unique case (entry_q[i].state)
         RQ_FREE: begin
@@ -324,7 +324,6 @@ module sfx_in_req_entries
             end else begin
               entry_d[i].state = (alloc_msg.op == OP_W'(LREQ_WB)) ? RQ_WB_CHECK : RQ_RD_ISSUE;
             end
-            field_touch = 1'b1;
           end
         end
 
@@ -378,7 +377,6 @@ module sfx_in_req_entries
           // self-snoop data from remote holders
           if (link_write_ok && link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
             entry_d[i].snoop_beat0 = !link_write.beat;
-            field_touch = 1'b1;
             if (link_write.beat) begin
               snoop_report_push = 1'b1;
             end
@@ -394,7 +392,6 @@ module sfx_in_req_entries
             entry_d[i].snoop_state    = done_data.snoop_state;
             entry_d[i].snoop_home     = done_data.home_node;
             entry_d[i].snoop_home_tag = done_data.home_tag;
-            field_touch               = 1'b1;
             if (done_data.forward_data) begin
               entry_d[i].state = RQ_RD_FWD;
             end
@@ -405,7 +402,6 @@ module sfx_in_req_entries
             entry_d[i].grant      = grant_e'(fab_write.poison ? GRANT_ERR : fab_write.state);
             entry_d[i].home_node  = fab_write.src;
             entry_d[i].home_tag   = fab_write.home_tag;
-            field_touch           = 1'b1;
             if (entry_q[i].data_beat0) begin
               entry_d[i].data_seen = 1'b1;
             end
@@ -522,7 +518,6 @@ module sfx_in_req_entries
         RQ_WB_DATA_WAIT: begin
           if (link_write_ok && !link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
             entry_d[i].wb_beat0 = 1'b1;
-            field_touch = 1'b1;
             if (link_write.beat) begin
               entry_d[i].state = RQ_WB_SEND;
             end
@@ -548,12 +543,121 @@ module sfx_in_req_entries
           alloc_tail_index == IN_INDEX_W'(i)) begin
         entry_d[i].has_next = 1'b1;
         entry_d[i].next     = alloc_index;
-        field_touch         = 1'b1;
       end
-
-      touch[i] = field_touch || entry_d[i].state != entry_q[i].state;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // CLOCK REQUESTS
+  // ---------------------------------------------------------------------------
+  // An entry is written when an event names its index or when one of its own
+  // drain conditions holds. Neither waits for the next-state logic.
+  typedef enum int {
+    EV_ALLOC,
+    EV_APPEND,
+    EV_RECHECK,
+    EV_RECHECK_RESULT,
+    EV_LINK_RSP,
+    EV_FAB_REQ,
+    EV_LINK_WRITE,
+    EV_LINK_CANCEL,
+    EV_DONE,
+    EV_FAB_WRITE,
+    EV_FAB_RSP,
+    EV_FAB_JOB,
+    EV_FAB_DONE,
+    EV_SEND,
+    EV_LINK_DONE,
+    EV_MOVE,
+    EV_FILTER,
+    EV_FILTER_RSP,
+    EV_RETIRE,
+    EV_WAKE_REQ,
+    EV_WAKE_ACK,
+    EVENTS
+  } event_e;
+
+  logic [    EVENTS-1:0] event_valid;
+  logic [IN_INDEX_W-1:0] event_index [EVENTS];
+  logic [   ENTRIES-1:0] event_hit;
+  logic [   ENTRIES-1:0] drain;
+  logic [    GROUPS-1:0] group_event;
+
+  always_comb begin
+    event_valid[EV_ALLOC] = alloc_valid;
+    event_index[EV_ALLOC] = alloc_index;
+    event_valid[EV_APPEND] = alloc_valid && alloc_park && !alloc_tail_is_ack;
+    event_index[EV_APPEND] = alloc_tail_index;
+    event_valid[EV_RECHECK] = recheck_issue;
+    event_index[EV_RECHECK] = search_sel[IN_INDEX_W-1:0];
+    event_valid[EV_RECHECK_RESULT] = recheck_wait_q;
+    event_index[EV_RECHECK_RESULT] = recheck_index_q;
+    event_valid[EV_LINK_RSP] = req_link_rsp && link_rsp_ready;
+    event_index[EV_LINK_RSP] = link_rsp_sel[IN_INDEX_W-1:0];
+    event_valid[EV_FAB_REQ] = fab_req_sel[IN_INDEX_W] && fab_req_ready;
+    event_index[EV_FAB_REQ] = fab_req_sel[IN_INDEX_W-1:0];
+    event_valid[EV_LINK_WRITE] = link_write_ok;
+    event_index[EV_LINK_WRITE] = link_write_tag.index;
+    event_valid[EV_LINK_CANCEL] = link_cancel_ok;
+    event_index[EV_LINK_CANCEL] = link_rsp_tag.index;
+    event_valid[EV_DONE] = done_ok;
+    event_index[EV_DONE] = done_index;
+    event_valid[EV_FAB_WRITE] = fab_write_mine;
+    event_index[EV_FAB_WRITE] = fab_write_tag.index;
+    event_valid[EV_FAB_RSP] = fab_rsp_mine;
+    event_index[EV_FAB_RSP] = fab_rsp_tag.index;
+    event_valid[EV_FAB_JOB] = fab_job_sel[IN_INDEX_W] && fab_job_ready;
+    event_index[EV_FAB_JOB] = fab_job_sel[IN_INDEX_W-1:0];
+    event_valid[EV_FAB_DONE] = fab_done_valid;
+    event_index[EV_FAB_DONE] = fab_done_index;
+    event_valid[EV_SEND] = send_accept;
+    event_index[EV_SEND] = send_sel[IN_INDEX_W-1:0];
+    event_valid[EV_LINK_DONE] = link_done_valid && link_done_buffer == BUF_REQ;
+    event_index[EV_LINK_DONE] = link_done_index;
+    event_valid[EV_MOVE] = move_valid || pin_drop_valid;
+    event_index[EV_MOVE] = move_req_index;
+    event_valid[EV_FILTER] = filter_accept;
+    event_index[EV_FILTER] = filter_index;
+    event_valid[EV_FILTER_RSP] = filter_rsp_mine;
+    event_index[EV_FILTER_RSP] = filter_rsp_index;
+    event_valid[EV_RETIRE] = done_sel[IN_INDEX_W];
+    event_index[EV_RETIRE] = done_sel[IN_INDEX_W-1:0];
+    event_valid[EV_WAKE_REQ] = done_sel[IN_INDEX_W] && done_entry.in_cam && done_entry.has_next;
+    event_index[EV_WAKE_REQ] = done_entry.next;
+    event_valid[EV_WAKE_ACK] = ack_retire_valid && ack_retire_has_next;
+    event_index[EV_WAKE_ACK] = ack_retire_next;
+  end
+
+  always_comb begin
+    event_hit   = '0;
+    group_event = '0;
+    for (int e = 0; e < EVENTS; e++) begin
+      if (event_valid[e]) begin
+        event_hit[event_index[e]] = 1'b1;
+        group_event[GROUP_W'(event_index[e]>>GROUP_SHIFT)] = 1'b1;
+      end
+    end
+  end
+
+  // A release is matched against the export tag in the next-state logic, and
+  // every parked entry asks for its clock on any release.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      req_state_e st;
+      st = entry_q[i].state;
+      unique case (st)
+        RQ_XS_PARK: drain[i] = release_valid;
+        RQ_ERR_RSP, RQ_RD_ERR_RSP, RQ_WB_COMP, RQ_WB_PULL, RQ_WB_DATA_WAIT:
+        drain[i] = !socket_usable[entry_q[i].socket];
+        RQ_RD_WAIT: drain[i] = entry_q[i].done_seen && entry_q[i].data_seen;
+        RQ_RD_ERR_RELEASE, RQ_WB_WRITE, RQ_WB_RELEASE, RQ_WB_CANCEL_RELEASE:
+        drain[i] = !entry_q[i].pinned;
+        default: drain[i] = 1'b0;
+      endcase
+    end
+  end
+
+  assign touch = event_hit | drain;
 
   // ---------------------------------------------------------------------------
   // GATED ENTRY FLOPS
@@ -561,7 +665,7 @@ module sfx_in_req_entries
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     req_entry_t group_q[GROUP_ENTRIES];
 
-    assign group_req[g] = !rst_n || |touch[g*GROUP_ENTRIES+:GROUP_ENTRIES];
+    assign group_req[g] = !rst_n || group_event[g] || |drain[g*GROUP_ENTRIES+:GROUP_ENTRIES];
 
     always_ff @(posedge group_clk[g]) begin
       for (int j = 0; j < GROUP_ENTRIES; j++) begin
