@@ -7,6 +7,7 @@ module sfx_in_filter_port
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [SOCKET_W-1:0] socket_index[MAX_SOCKETS],  // remote index of each socket
 
     // REQUEST ENTRIES
     input req_entry_t entry_q[ENTRIES],
@@ -64,26 +65,21 @@ module sfx_in_filter_port
   // ---------------------------------------------------------------------------
   // WRITE VALUES
   // ---------------------------------------------------------------------------
+  // A writeback removes its requester, and a failed read restores the holders
+  // that its self-snoop left.
   always_comb begin
-    write_value = filter_entry_sel.check_entry;
-    write_value.tag = filter_entry_sel.addr[LINE_W-1:FILTER_SET_W];
-    unique case (filter_entry_sel.state)
-      RQ_WB_WRITE: begin
-        write_value.presence    = filter_entry_sel.check_entry.presence &
-                                  ~(presence_t'(1) << filter_entry_sel.remote);
-        write_value.valid = |write_value.presence;
-        write_value.owner_valid = 1'b0;
-        write_value.nru = 1'b1;
-      end
-      RQ_RD_ERR_RELEASE: begin
-        write_value.presence    = filter_entry_sel.presence;
-        write_value.valid       = |filter_entry_sel.presence;
-        write_value.owner_valid = filter_entry_sel.owner_valid;
-        write_value.owner       = filter_entry_sel.owner;
-        write_value.nru         = 1'b1;
-      end
-      default: ;
-    endcase
+    write_value             = '0;
+    write_value.tag         = filter_entry_sel.addr[LINE_W-1:FILTER_SET_W];
+    write_value.presence    = filter_entry_sel.presence;
+    write_value.owner_valid = filter_entry_sel.owner_valid;
+    write_value.owner       = filter_entry_sel.owner;
+    write_value.nru         = 1'b1;
+    if (filter_entry_sel.state == RQ_WB_WRITE) begin
+      write_value.presence    = filter_entry_sel.presence &
+                                ~(presence_t'(1) << socket_index[filter_entry_sel.socket]);
+      write_value.owner_valid = 1'b0;
+    end
+    write_value.valid = |write_value.presence;
   end
 
   // ---------------------------------------------------------------------------

@@ -81,7 +81,6 @@ package sfx_in_pkg;
   typedef struct packed {
     req_state_e state;
     socket_t socket;  // requester
-    logic [SOCKET_W-1:0] remote;  // requester as a remote index
     logic wb;
     logic own;
     line_addr_t addr;
@@ -90,9 +89,8 @@ package sfx_in_pkg;
     logic has_next;
     logic [IN_INDEX_W-1:0] next;
     tag_t xs_tag;
-    // self-snoop result
+    // self-snoop result, or the holders that the writeback check read
     logic done_seen;
-    logic snoop_beat0;
     logic pinned;
     logic [FILTER_WAY_W-1:0] way;
     presence_t presence;
@@ -108,9 +106,6 @@ package sfx_in_pkg;
     node_t home_node;
     home_tag_t home_tag;
     logic [ACK_INDEX_W-1:0] ack_index;
-    // writeback owner check
-    filter_entry_t check_entry;
-    logic wb_beat0;
   } req_entry_t;
 
   // requester socket as a remote index, the presence bit of the socket

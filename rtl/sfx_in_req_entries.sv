@@ -92,7 +92,9 @@ module sfx_in_req_entries
     input logic                             filter_rsp_hit,
     input logic                             filter_rsp_evicting,
     input logic          [FILTER_WAY_W-1:0] filter_rsp_way,
-    input filter_entry_t                    filter_rsp_entry,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input filter_entry_t                    filter_rsp_entry,     // holders and owner only
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // INBOUND MESSAGES
     input logic link_write_ok,
@@ -290,6 +292,16 @@ module sfx_in_req_entries
     end
   end
 
+  // self-snoop data from remote holders, reported after its last beat
+  assign snoop_report_push = link_write_ok && link_write_snoop && link_write.beat;
+  assign snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
+
+  // the line's owner in the filter is the writeback's requester
+  logic filter_rsp_requester;
+
+  assign filter_rsp_requester = filter_rsp_entry.owner ==
+                                socket_index[entry_q[filter_rsp_index].socket];
+
   always_comb begin
     req_credit_return = '0;
     if (done_sel[IN_INDEX_W]) begin
@@ -298,8 +310,6 @@ module sfx_in_req_entries
   end
 
   always_comb begin
-    snoop_report_push = 1'b0;
-    snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
     for (int i = 0; i < ENTRIES; i++) begin
       entry_d[i] = entry_q[i];
 
@@ -308,7 +318,6 @@ module sfx_in_req_entries
           if (alloc_valid && alloc_index == IN_INDEX_W'(i)) begin
             entry_d[i]         = '0;
             entry_d[i].socket  = alloc_msg.socket;
-            entry_d[i].remote  = socket_index[alloc_msg.socket];
             entry_d[i].wb      = alloc_msg.op == OP_W'(LREQ_WB);
             entry_d[i].own     = alloc_msg.op == OP_W'(LREQ_RD_OWN);
             entry_d[i].addr    = alloc_msg.addr;
@@ -374,13 +383,6 @@ module sfx_in_req_entries
         end
 
         RQ_RD_WAIT: begin
-          // self-snoop data from remote holders
-          if (link_write_ok && link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
-            entry_d[i].snoop_beat0 = !link_write.beat;
-            if (link_write.beat) begin
-              snoop_report_push = 1'b1;
-            end
-          end
           // self-snoop finished
           if (done_ok && done_index == IN_INDEX_W'(i)) begin
             entry_d[i].done_seen      = 1'b1;
@@ -479,13 +481,14 @@ module sfx_in_req_entries
 
         RQ_WB_CHECK_WAIT: begin
           if (filter_rsp_mine && filter_rsp_index == IN_INDEX_W'(i)) begin
-            entry_d[i].pinned      = filter_rsp_hit;
-            entry_d[i].way         = filter_rsp_way;
-            entry_d[i].check_entry = filter_rsp_entry;
+            entry_d[i].pinned   = filter_rsp_hit;
+            entry_d[i].way      = filter_rsp_way;
+            entry_d[i].presence = filter_rsp_entry.presence;
+            entry_d[i].owner    = filter_rsp_entry.owner;
             if (filter_rsp_evicting && !filter_rsp_hit) begin
               entry_d[i].state = RQ_WB_SEARCH;
             end else if (filter_rsp_hit && filter_rsp_entry.owner_valid &&
-                         filter_rsp_entry.owner == entry_q[i].remote) begin
+                         filter_rsp_requester) begin
               entry_d[i].state = RQ_WB_REQ;
             end else begin
               entry_d[i].state = filter_rsp_hit ? RQ_WB_RELEASE : RQ_WB_COMP;
@@ -517,7 +520,6 @@ module sfx_in_req_entries
 
         RQ_WB_DATA_WAIT: begin
           if (link_write_ok && !link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
-            entry_d[i].wb_beat0 = 1'b1;
             if (link_write.beat) begin
               entry_d[i].state = RQ_WB_SEND;
             end

@@ -303,7 +303,7 @@ module sfx_in_tracker
       .alloc_index      (ack_alloc_index),
       .alloc_addr       (send_entry.addr),
       .alloc_socket     (send_entry.socket),
-      .alloc_remote     (send_entry.remote),
+      .alloc_remote     (socket_index_q[send_entry.socket]),
       .alloc_link_ok    (ack_alloc_link_ok),
       .alloc_pinned     (send_entry.pinned),
       .alloc_way        (send_entry.way),
@@ -444,6 +444,7 @@ module sfx_in_tracker
   ) u_filter_port (
       .clk             (clk),
       .rst_n           (rst_n),
+      .socket_index    (socket_index_q),
       .entry_q         (entry_q),
       .write_sel       (write_sel),
       .check_sel       (check_sel),
