@@ -5,10 +5,7 @@ module sfx_in_req_entries
 #(
     parameter int ENTRIES = IN_ENTRIES
 ) (
-    // free-running clock, sampled only by the bound checker
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                   clk,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                   rst_n,
     input  logic [   SOCKET_W-1:0] socket_index [MAX_SOCKETS],  // remote index of each socket
     input  logic [MAX_SOCKETS-1:0] socket_usable,
@@ -218,7 +215,6 @@ module sfx_in_req_entries
   logic [     PORTS-1:0] stalled;  // offered on an output and not taken
   logic [IN_INDEX_W-1:0] granted_index                                  [PORTS];
 
-  assign free_sel     = lowest(is_free);
   assign search_sel   = rotate(want_search, pointer_q[PORT_SEARCH]);
   assign fab_req_sel  = rotate(want_fab_req, pointer_q[PORT_FAB_REQ]);
   assign link_rsp_sel = rotate(want_link_rsp, pointer_q[PORT_LINK_RSP]);
@@ -546,6 +542,33 @@ module sfx_in_req_entries
         entry_d[i].has_next = 1'b1;
         entry_d[i].next     = alloc_index;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FREE ENTRY
+  // ---------------------------------------------------------------------------
+  // The lowest free entry is found a cycle ahead. Entries leave the free state
+  // only by allocation and enter it only by retirement, so this cycle's free
+  // entries less the allocated one and plus the retired one are exactly the
+  // next cycle's, and one allocation per cycle is kept.
+  logic [ENTRIES-1:0] free_next;
+
+  always_comb begin
+    free_next = is_free;
+    if (alloc_valid) begin
+      free_next[alloc_index] = 1'b0;
+    end
+    if (done_sel[IN_INDEX_W]) begin
+      free_next[done_sel[IN_INDEX_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_sel <= {1'b1, IN_INDEX_W'(0)};
+    end else begin
+      free_sel <= lowest(free_next);
     end
   end
 
