@@ -81,10 +81,17 @@ module sfx_in_tracker
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < MAX_SOCKETS; s++) begin
-      socket_usable[s] = socket_remote_q[s] && link_usable[LINK_W'(socket_index_q[s])] &&
-                         !cfg.isolated;
+  // Link status is registered too, so a link that fails is seen a cycle later,
+  // as if it had failed then. Every user of it already copes with a link that
+  // fails right after its check.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      socket_usable <= '0;
+    end else begin
+      for (int s = 0; s < MAX_SOCKETS; s++) begin
+        socket_usable[s] <= socket_remote_q[s] && link_usable[LINK_W'(socket_index_q[s])] &&
+                            !cfg.isolated;
+      end
     end
   end
 
