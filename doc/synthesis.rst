@@ -570,6 +570,124 @@ made two entries match and the OR of their indices named a third entry.
 Beats are now checked against the beats already taken from the agent, and the
 lowest matching entry is taken, so both cases are logged as errors instead.
 
+Inbound tracker pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inbound tracker was timed next (table above, -875.0 ps). Its failing
+paths, and the changes made for them, are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - path
+     - change
+   * - ``cfg.socket_id`` through the usable sockets and the requester's
+       remote index, to ``group_req`` (-875.0 ps) and ``link_rsp_data``
+       (-799.0 ps)
+     - The socket map (which sockets are remote, and their remote indexes) is
+       registered from the configuration. The usable sockets are registered
+       from it, ``link_usable`` and ``cfg.isolated``, so a link that fails
+       is seen one cycle later, as if it had failed then.
+   * - request entry state, next state of every entry, compare with the
+       current state and group clock request (-819 ps)
+     - A group's clock request comes from the decoded events and the drain
+       conditions of its entries. Each event is decoded once from its entry
+       index, and the entry flops load on the same condition. The bound
+       checker still checks that every change of an entry is covered.
+   * - request entry state, lowest free entry, allocation and entry update of
+       other groups (-315 ps)
+     - The lowest free entry is found one cycle ahead from this cycle's free
+       entries less the allocated one and plus the retired one, so one
+       allocation per cycle is kept.
+   * - CompAck table pointers to the filter request port (-446 ps), remote
+       snoop pointers to the search request port (-332 ps)
+     - Each port takes the first requesting entry at or after its pointer
+       with a mask and one priority encoder, instead of adding the pointer
+       to every index.
+   * - request entry state to the CompAck table (-319 ps)
+     - Not changed.
+
+The unit was run again with these changes on commit 04f659c, in the same
+way as the first run (``syn/run_synth.sh synth syn/config_sfx_in_tracker.mk``,
+``NUM_CORES=2``), and neither run meets 600 MHz:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 14 14 22
+
+   * - ``sfx_in_tracker``
+     - cells
+     - area (um\ :sup:`2`)
+     - setup WC (ps)
+     - hold BC (ps)
+     - failing setup endpoints
+   * - before the changes (first run above)
+     - 184,746
+     - 24,656
+     - -875.0
+     - +5.1
+     - 5,491
+   * - with the changes (04f659c)
+     - 184,550
+     - 24,554
+     - -460.4
+     - +15.3
+     - 5,817
+
+The configuration no longer appears in a failing path. More endpoints fail,
+but by less. The worst paths now start at request entry state and end at
+``group_req`` (-460.4 ps) through a port pick and its event decode, at the
+filter move port (-380.8 ps), at the CompAck table (-187.3 ps) and at the
+entry flops of every group (-191.1 ps). Each goes through a port pick that is
+still made in the cycle it acts. Port-to-port paths from ``link_rsp_in`` to
+``err`` fail by up to -355.3 ps. The CompAck table no longer fails into the
+filter request port, and the remote snoop entries fail only into
+``fab_snp_out_data`` (-63.6 ps).
+
+Ten worst setup endpoints after the changes (slack in ps at WC, start point,
+then end point)::
+
+   -460.4  u_req_entries.g_group[5].group_q[1][124] -> group_req[3]
+   -459.8  u_req_entries.g_group[7].group_q[0][372] -> group_req[2]
+   -450.8  u_req_entries.g_group[5].group_q[1][124] -> group_req[1]
+   -414.1  u_req_entries.g_group[7].group_q[0][372] -> group_req[0]
+   -393.5  u_req_entries.g_group[5].group_q[1][124] -> group_req[5]
+   -393.5  u_req_entries.g_group[2].group_q[1][125] -> group_req[6]
+   -380.8  u_req_entries.g_group[2].group_q[1][125] -> filter.move_addr[29]
+   -380.8  u_req_entries.g_group[2].group_q[1][125] -> filter.move_addr[13]
+   -378.4  u_req_entries.g_group[2].group_q[1][125] -> filter.move_addr[30]
+   -377.8  u_req_entries.g_group[2].group_q[1][125] -> filter.move_addr[1]
+
+The ten worst before the changes are those of ``sfx_in_tracker`` in the list
+above.
+
+We did not move request entry state into RAM. The fields that are read at
+one index at a time (the requester's tag, the self-snoop result, the home's
+grant and tags, the CompAck table index) are read by up to three ports in
+the same cycle, each at the entry it picks in that cycle. A 1R1W RAM needs the
+pick one cycle ahead and a copy for each reader, and none of the port picks
+other than the free entry is made ahead yet. The filter and search request
+ports are not registered either. What was removed is state that no path
+needs: two beat flags that were written and never read, the 39-bit filter
+entry that a writeback check kept, and the requester's remote index, which
+now comes from the socket map. A writeback check keeps only the holders and
+the owner, in the fields of the self-snoop result, which a writeback never
+uses.
+
+``make size`` on commit 04f659c gives the inbound tracker 160,128 cells,
+18,780 flops and 17,748 array bits, and ``sfx_in_req_entries`` alone 67,787
+cells and 8,112 array bits. The figures in the size table above (180,188 and
+92,788 cells, 10,794 array bits) were measured on the older commit 43c3654.
+The mapped cell count of the unit run barely moved (184,746 to 184,550).
+
+The entry count, the CompAck table size and the remote snoop entry count are
+the parameters ``ENTRIES``, ``ACK_SLOTS`` and ``SNOOP_ENTRIES`` of
+``sfx_in_tracker`` (64, 40 and 32, the only shipped sizes). Tags, pin slots
+and the buffer macros are laid out for these sizes, so elaboration stops on a
+larger value or on one that the clock groups or the snoop buffer cannot take.
+Only the shipped sizes are tested.
+
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~
 
