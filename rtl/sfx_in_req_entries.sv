@@ -3,25 +3,22 @@ module sfx_in_req_entries
   import sfx_pkg::*;
   import sfx_in_pkg::*;
 #(
-    parameter int SOCKETS = 2
+    parameter int ENTRIES = IN_ENTRIES
 ) (
-    // free-running clock, sampled only by the bound checker
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                      clk,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      rst_n,
-    input  socket_t                   socket_id,
-    input  logic    [MAX_SOCKETS-1:0] socket_usable,
-    output logic    [     GROUPS-1:0] group_req,
-    input  logic    [     GROUPS-1:0] group_clk,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic [   SOCKET_W-1:0] socket_index [MAX_SOCKETS],  // remote index of each socket
+    input  logic [MAX_SOCKETS-1:0] socket_usable,
+    output logic [     GROUPS-1:0] group_req,
+    input  logic [     GROUPS-1:0] group_clk,
 
     // CONTENTS AND SELECTIONS
-    output req_entry_t                  entry_q     [IN_ENTRIES],
-    output logic       [IN_ENTRIES-1:0] cam_valid,
-    output logic       [IN_ENTRIES-1:0] cam_has_next,
-    output logic       [IN_INDEX_W-1:0] cam_next    [IN_ENTRIES],
-    output line_addr_t                  cam_addr    [IN_ENTRIES],
-    output logic       [IN_ENTRIES-1:0] parked,
+    output req_entry_t                  entry_q     [ENTRIES],
+    output logic       [   ENTRIES-1:0] cam_valid,
+    output logic       [   ENTRIES-1:0] cam_has_next,
+    output logic       [IN_INDEX_W-1:0] cam_next    [ENTRIES],
+    output line_addr_t                  cam_addr    [ENTRIES],
+    output logic       [   ENTRIES-1:0] parked,
     output logic       [  IN_INDEX_W:0] free_sel,
     output logic       [  IN_INDEX_W:0] search_sel,
     output logic       [  IN_INDEX_W:0] fab_req_sel,
@@ -92,7 +89,9 @@ module sfx_in_req_entries
     input logic                             filter_rsp_hit,
     input logic                             filter_rsp_evicting,
     input logic          [FILTER_WAY_W-1:0] filter_rsp_way,
-    input filter_entry_t                    filter_rsp_entry,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input filter_entry_t                    filter_rsp_entry,     // holders and owner only
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // INBOUND MESSAGES
     input logic link_write_ok,
@@ -131,13 +130,17 @@ module sfx_in_req_entries
     output self_snoop_data_t snoop_report
 );
 
+  localparam int GROUP_ENTRIES = ENTRIES / GROUPS;
+  localparam int GROUP_SHIFT = $clog2(GROUP_ENTRIES);  // index bits within a group
+  localparam int GROUP_W = $clog2(GROUPS);
+
   // ---------------------------------------------------------------------------
   // STATE CLASSES AND SELECTION
   // ---------------------------------------------------------------------------
-  function automatic logic [IN_INDEX_W:0] lowest(logic [IN_ENTRIES-1:0] vec);
+  function automatic logic [IN_INDEX_W:0] lowest(logic [ENTRIES-1:0] vec);
     logic [IN_INDEX_W:0] result;
     result = '0;
-    for (int i = IN_ENTRIES - 1; i >= 0; i--) begin
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (vec[i]) begin
         result = {1'b1, IN_INDEX_W'(i)};
       end
@@ -145,20 +148,20 @@ module sfx_in_req_entries
     return result;
   endfunction
 
-  logic [IN_ENTRIES-1:0] want_search;
-  logic [IN_ENTRIES-1:0] want_fab_req;
-  logic [IN_ENTRIES-1:0] want_link_rsp;
-  logic [IN_ENTRIES-1:0] want_send;
-  logic [IN_ENTRIES-1:0] want_fab_job;
-  logic [IN_ENTRIES-1:0] want_filter_write;
-  logic [IN_ENTRIES-1:0] want_filter_check;
-  logic [IN_ENTRIES-1:0] want_filter_move;
-  logic [IN_ENTRIES-1:0] is_done;
+  logic [ENTRIES-1:0] want_search;
+  logic [ENTRIES-1:0] want_fab_req;
+  logic [ENTRIES-1:0] want_link_rsp;
+  logic [ENTRIES-1:0] want_send;
+  logic [ENTRIES-1:0] want_fab_job;
+  logic [ENTRIES-1:0] want_filter_write;
+  logic [ENTRIES-1:0] want_filter_check;
+  logic [ENTRIES-1:0] want_filter_move;
+  logic [ENTRIES-1:0] is_done;
 
-  logic [IN_ENTRIES-1:0] is_free;
+  logic [ENTRIES-1:0] is_free;
 
   always_comb begin
-    for (int i = 0; i < IN_ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES; i++) begin
       req_state_e st;
       logic usable;
       st = entry_q[i].state;
@@ -171,8 +174,7 @@ module sfx_in_req_entries
                                         st == RQ_WB_PULL || st == RQ_WB_COMP);
       want_send[i] = st == RQ_RD_SEND;
       want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
-      want_filter_write[i] = entry_q[i].pinned &&
-                             (st == RQ_RD_ERR_RELEASE || st == RQ_WB_WRITE);
+      want_filter_write[i] = entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_WRITE);
       want_filter_check[i] = st == RQ_WB_CHECK;
       want_filter_move[i] = st == RQ_RD_MOVE ||
                             (entry_q[i].pinned && (st == RQ_WB_RELEASE || st == RQ_WB_CANCEL_RELEASE));
@@ -189,10 +191,10 @@ module sfx_in_req_entries
 
   // Allocation and retirement take the lowest entry, so light load keeps the
   // upper groups gated. The ports rotate, so that no entry waits forever.
-  function automatic logic [IN_INDEX_W:0] rotate(logic [IN_ENTRIES-1:0] vec,
+  function automatic logic [IN_INDEX_W:0] rotate(logic [ENTRIES-1:0] vec,
                                                  logic [IN_INDEX_W-1:0] pointer);
-    logic [IN_ENTRIES-1:0] upper;
-    upper = vec & ~((IN_ENTRIES'(1) << pointer) - 1'b1);
+    logic [ENTRIES-1:0] upper;
+    upper = vec & ~((ENTRIES'(1) << pointer) - 1'b1);
     return (|upper) ? lowest(upper) : lowest(vec);
   endfunction
 
@@ -213,7 +215,6 @@ module sfx_in_req_entries
   logic [     PORTS-1:0] stalled;  // offered on an output and not taken
   logic [IN_INDEX_W-1:0] granted_index                                  [PORTS];
 
-  assign free_sel     = lowest(is_free);
   assign search_sel   = rotate(want_search, pointer_q[PORT_SEARCH]);
   assign fab_req_sel  = rotate(want_fab_req, pointer_q[PORT_FAB_REQ]);
   assign link_rsp_sel = rotate(want_link_rsp, pointer_q[PORT_LINK_RSP]);
@@ -265,13 +266,13 @@ module sfx_in_req_entries
   // ---------------------------------------------------------------------------
   // REQUEST ENTRY UPDATE
   // ---------------------------------------------------------------------------
-  logic       [IN_ENTRIES-1:0] wake_vec;
+  logic       [ENTRIES-1:0] wake_vec;
   // a selected entry is read field by field
   /* verilator lint_off UNUSEDSIGNAL */
-  req_entry_t                  done_entry;
+  req_entry_t               done_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  req_entry_t                  entry_d    [IN_ENTRIES];
-  logic       [IN_ENTRIES-1:0] touch;
+  req_entry_t               entry_d    [ENTRIES];
+  logic       [ENTRIES-1:0] touch;
 
   assign done_entry       = entry_q[done_sel[IN_INDEX_W-1:0]];
   assign req_retire_valid = done_sel[IN_INDEX_W] && done_entry.in_cam;
@@ -287,6 +288,16 @@ module sfx_in_req_entries
     end
   end
 
+  // self-snoop data from remote holders, reported after its last beat
+  assign snoop_report_push = link_write_ok && link_write_snoop && link_write.beat;
+  assign snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
+
+  // the line's owner in the filter is the writeback's requester
+  logic filter_rsp_requester;
+
+  assign filter_rsp_requester = filter_rsp_entry.owner ==
+                                socket_index[entry_q[filter_rsp_index].socket];
+
   always_comb begin
     req_credit_return = '0;
     if (done_sel[IN_INDEX_W]) begin
@@ -295,19 +306,14 @@ module sfx_in_req_entries
   end
 
   always_comb begin
-    snoop_report_push = 1'b0;
-    snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
-    for (int i = 0; i < IN_ENTRIES; i++) begin
-      logic field_touch;
-      field_touch = 1'b0;
-      entry_d[i]  = entry_q[i];
+    for (int i = 0; i < ENTRIES; i++) begin
+      entry_d[i] = entry_q[i];
 
       unique case (entry_q[i].state)
         RQ_FREE: begin
           if (alloc_valid && alloc_index == IN_INDEX_W'(i)) begin
             entry_d[i]         = '0;
             entry_d[i].socket  = alloc_msg.socket;
-            entry_d[i].remote  = remote_index(alloc_msg.socket, socket_id, SOCKETS);
             entry_d[i].wb      = alloc_msg.op == OP_W'(LREQ_WB);
             entry_d[i].own     = alloc_msg.op == OP_W'(LREQ_RD_OWN);
             entry_d[i].addr    = alloc_msg.addr;
@@ -323,7 +329,6 @@ module sfx_in_req_entries
             end else begin
               entry_d[i].state = (alloc_msg.op == OP_W'(LREQ_WB)) ? RQ_WB_CHECK : RQ_RD_ISSUE;
             end
-            field_touch = 1'b1;
           end
         end
 
@@ -374,14 +379,6 @@ module sfx_in_req_entries
         end
 
         RQ_RD_WAIT: begin
-          // self-snoop data from remote holders
-          if (link_write_ok && link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
-            entry_d[i].snoop_beat0 = !link_write.beat;
-            field_touch = 1'b1;
-            if (link_write.beat) begin
-              snoop_report_push = 1'b1;
-            end
-          end
           // self-snoop finished
           if (done_ok && done_index == IN_INDEX_W'(i)) begin
             entry_d[i].done_seen      = 1'b1;
@@ -393,7 +390,6 @@ module sfx_in_req_entries
             entry_d[i].snoop_state    = done_data.snoop_state;
             entry_d[i].snoop_home     = done_data.home_node;
             entry_d[i].snoop_home_tag = done_data.home_tag;
-            field_touch               = 1'b1;
             if (done_data.forward_data) begin
               entry_d[i].state = RQ_RD_FWD;
             end
@@ -404,7 +400,6 @@ module sfx_in_req_entries
             entry_d[i].grant      = grant_e'(fab_write.poison ? GRANT_ERR : fab_write.state);
             entry_d[i].home_node  = fab_write.src;
             entry_d[i].home_tag   = fab_write.home_tag;
-            field_touch           = 1'b1;
             if (entry_q[i].data_beat0) begin
               entry_d[i].data_seen = 1'b1;
             end
@@ -482,13 +477,14 @@ module sfx_in_req_entries
 
         RQ_WB_CHECK_WAIT: begin
           if (filter_rsp_mine && filter_rsp_index == IN_INDEX_W'(i)) begin
-            entry_d[i].pinned      = filter_rsp_hit;
-            entry_d[i].way         = filter_rsp_way;
-            entry_d[i].check_entry = filter_rsp_entry;
+            entry_d[i].pinned   = filter_rsp_hit;
+            entry_d[i].way      = filter_rsp_way;
+            entry_d[i].presence = filter_rsp_entry.presence;
+            entry_d[i].owner    = filter_rsp_entry.owner;
             if (filter_rsp_evicting && !filter_rsp_hit) begin
               entry_d[i].state = RQ_WB_SEARCH;
             end else if (filter_rsp_hit && filter_rsp_entry.owner_valid &&
-                         filter_rsp_entry.owner == entry_q[i].remote) begin
+                         filter_rsp_requester) begin
               entry_d[i].state = RQ_WB_REQ;
             end else begin
               entry_d[i].state = filter_rsp_hit ? RQ_WB_RELEASE : RQ_WB_COMP;
@@ -520,8 +516,6 @@ module sfx_in_req_entries
 
         RQ_WB_DATA_WAIT: begin
           if (link_write_ok && !link_write_snoop && link_write_tag.index == IN_INDEX_W'(i)) begin
-            entry_d[i].wb_beat0 = 1'b1;
-            field_touch = 1'b1;
             if (link_write.beat) begin
               entry_d[i].state = RQ_WB_SEND;
             end
@@ -547,35 +541,171 @@ module sfx_in_req_entries
           alloc_tail_index == IN_INDEX_W'(i)) begin
         entry_d[i].has_next = 1'b1;
         entry_d[i].next     = alloc_index;
-        field_touch         = 1'b1;
       end
-
-      touch[i] = field_touch || entry_d[i].state != entry_q[i].state;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // FREE ENTRY
+  // ---------------------------------------------------------------------------
+  // The lowest free entry is found a cycle ahead. Entries leave the free state
+  // only by allocation and enter it only by retirement, so this cycle's free
+  // entries less the allocated one and plus the retired one are exactly the
+  // next cycle's, and one allocation per cycle is kept.
+  logic [ENTRIES-1:0] free_next;
+
+  always_comb begin
+    free_next = is_free;
+    if (alloc_valid) begin
+      free_next[alloc_index] = 1'b0;
+    end
+    if (done_sel[IN_INDEX_W]) begin
+      free_next[done_sel[IN_INDEX_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_sel <= {1'b1, IN_INDEX_W'(0)};
+    end else begin
+      free_sel <= lowest(free_next);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CLOCK REQUESTS
+  // ---------------------------------------------------------------------------
+  // An entry is written when an event names its index or when one of its own
+  // drain conditions holds. Neither waits for the next-state logic.
+  typedef enum int {
+    EV_ALLOC,
+    EV_APPEND,
+    EV_RECHECK,
+    EV_RECHECK_RESULT,
+    EV_LINK_RSP,
+    EV_FAB_REQ,
+    EV_LINK_WRITE,
+    EV_LINK_CANCEL,
+    EV_DONE,
+    EV_FAB_WRITE,
+    EV_FAB_RSP,
+    EV_FAB_JOB,
+    EV_FAB_DONE,
+    EV_SEND,
+    EV_LINK_DONE,
+    EV_MOVE,
+    EV_FILTER,
+    EV_FILTER_RSP,
+    EV_RETIRE,
+    EV_WAKE_REQ,
+    EV_WAKE_ACK,
+    EVENTS
+  } event_e;
+
+  logic [    EVENTS-1:0] event_valid;
+  logic [IN_INDEX_W-1:0] event_index [EVENTS];
+  logic [   ENTRIES-1:0] event_hit;
+  logic [   ENTRIES-1:0] drain;
+  logic [    GROUPS-1:0] group_event;
+
+  always_comb begin
+    event_valid[EV_ALLOC] = alloc_valid;
+    event_index[EV_ALLOC] = alloc_index;
+    event_valid[EV_APPEND] = alloc_valid && alloc_park && !alloc_tail_is_ack;
+    event_index[EV_APPEND] = alloc_tail_index;
+    event_valid[EV_RECHECK] = recheck_issue;
+    event_index[EV_RECHECK] = search_sel[IN_INDEX_W-1:0];
+    event_valid[EV_RECHECK_RESULT] = recheck_wait_q;
+    event_index[EV_RECHECK_RESULT] = recheck_index_q;
+    event_valid[EV_LINK_RSP] = req_link_rsp && link_rsp_ready;
+    event_index[EV_LINK_RSP] = link_rsp_sel[IN_INDEX_W-1:0];
+    event_valid[EV_FAB_REQ] = fab_req_sel[IN_INDEX_W] && fab_req_ready;
+    event_index[EV_FAB_REQ] = fab_req_sel[IN_INDEX_W-1:0];
+    event_valid[EV_LINK_WRITE] = link_write_ok;
+    event_index[EV_LINK_WRITE] = link_write_tag.index;
+    event_valid[EV_LINK_CANCEL] = link_cancel_ok;
+    event_index[EV_LINK_CANCEL] = link_rsp_tag.index;
+    event_valid[EV_DONE] = done_ok;
+    event_index[EV_DONE] = done_index;
+    event_valid[EV_FAB_WRITE] = fab_write_mine;
+    event_index[EV_FAB_WRITE] = fab_write_tag.index;
+    event_valid[EV_FAB_RSP] = fab_rsp_mine;
+    event_index[EV_FAB_RSP] = fab_rsp_tag.index;
+    event_valid[EV_FAB_JOB] = fab_job_sel[IN_INDEX_W] && fab_job_ready;
+    event_index[EV_FAB_JOB] = fab_job_sel[IN_INDEX_W-1:0];
+    event_valid[EV_FAB_DONE] = fab_done_valid;
+    event_index[EV_FAB_DONE] = fab_done_index;
+    event_valid[EV_SEND] = send_accept;
+    event_index[EV_SEND] = send_sel[IN_INDEX_W-1:0];
+    event_valid[EV_LINK_DONE] = link_done_valid && link_done_buffer == BUF_REQ;
+    event_index[EV_LINK_DONE] = link_done_index;
+    event_valid[EV_MOVE] = move_valid || pin_drop_valid;
+    event_index[EV_MOVE] = move_req_index;
+    event_valid[EV_FILTER] = filter_accept;
+    event_index[EV_FILTER] = filter_index;
+    event_valid[EV_FILTER_RSP] = filter_rsp_mine;
+    event_index[EV_FILTER_RSP] = filter_rsp_index;
+    event_valid[EV_RETIRE] = done_sel[IN_INDEX_W];
+    event_index[EV_RETIRE] = done_sel[IN_INDEX_W-1:0];
+    event_valid[EV_WAKE_REQ] = done_sel[IN_INDEX_W] && done_entry.in_cam && done_entry.has_next;
+    event_index[EV_WAKE_REQ] = done_entry.next;
+    event_valid[EV_WAKE_ACK] = ack_retire_valid && ack_retire_has_next;
+    event_index[EV_WAKE_ACK] = ack_retire_next;
+  end
+
+  always_comb begin
+    event_hit   = '0;
+    group_event = '0;
+    for (int e = 0; e < EVENTS; e++) begin
+      if (event_valid[e]) begin
+        event_hit[event_index[e]] = 1'b1;
+        group_event[GROUP_W'(event_index[e]>>GROUP_SHIFT)] = 1'b1;
+      end
+    end
+  end
+
+  // A release is matched against the export tag in the next-state logic, and
+  // every parked entry asks for its clock on any release.
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      req_state_e st;
+      st = entry_q[i].state;
+      unique case (st)
+        RQ_XS_PARK: drain[i] = release_valid;
+        RQ_ERR_RSP, RQ_RD_ERR_RSP, RQ_WB_COMP, RQ_WB_PULL, RQ_WB_DATA_WAIT:
+        drain[i] = !socket_usable[entry_q[i].socket];
+        RQ_RD_WAIT: drain[i] = entry_q[i].done_seen && entry_q[i].data_seen;
+        RQ_RD_ERR_RELEASE, RQ_WB_WRITE, RQ_WB_RELEASE, RQ_WB_CANCEL_RELEASE:
+        drain[i] = !entry_q[i].pinned;
+        default: drain[i] = 1'b0;
+      endcase
+    end
+  end
+
+  assign touch = event_hit | drain;
 
   // ---------------------------------------------------------------------------
   // GATED ENTRY FLOPS
   // ---------------------------------------------------------------------------
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    req_entry_t group_q[GROUP_SIZE];
+    req_entry_t group_q[GROUP_ENTRIES];
 
-    assign group_req[g] = !rst_n || |touch[g*GROUP_SIZE+:GROUP_SIZE];
+    assign group_req[g] = !rst_n || group_event[g] || |drain[g*GROUP_ENTRIES+:GROUP_ENTRIES];
 
     always_ff @(posedge group_clk[g]) begin
-      for (int j = 0; j < GROUP_SIZE; j++) begin
+      for (int j = 0; j < GROUP_ENTRIES; j++) begin
         if (!rst_n) begin
           group_q[j].state    <= RQ_FREE;
           group_q[j].in_cam   <= 1'b0;
           group_q[j].has_next <= 1'b0;
-        end else if (touch[g*GROUP_SIZE+j]) begin
-          group_q[j] <= entry_d[g*GROUP_SIZE+j];
+        end else if (touch[g*GROUP_ENTRIES+j]) begin
+          group_q[j] <= entry_d[g*GROUP_ENTRIES+j];
         end
       end
     end
 
-    for (genvar j = 0; j < GROUP_SIZE; j++) begin : g_entry
-      assign entry_q[g*GROUP_SIZE+j] = group_q[j];
+    for (genvar j = 0; j < GROUP_ENTRIES; j++) begin : g_entry
+      assign entry_q[g*GROUP_ENTRIES+j] = group_q[j];
     end
   end
 

@@ -3,9 +3,12 @@ module sfx_in_tracker
   import sfx_pkg::*;
   import sfx_in_pkg::*;
 #(
-    parameter  int SOCKETS    = 2,
-    localparam int LINKS      = SOCKETS - 1,
-    localparam int ERR_EVENTS = 6             // one per error condition of the decode
+    parameter  int SOCKETS       = 2,
+    parameter  int ENTRIES       = IN_ENTRIES,    // request entries
+    parameter  int ACK_SLOTS     = ACK_ENTRIES,   // CompAck table entries
+    parameter  int SNOOP_ENTRIES = RSNP_ENTRIES,  // remote snoop entries
+    localparam int LINKS         = SOCKETS - 1,
+    localparam int ERR_EVENTS    = 6              // one per error condition of the decode
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,20 +45,53 @@ module sfx_in_tracker
   localparam int REPORT_DEPTH = 4;
   localparam int LINK_W = (LINKS > 1) ? $clog2(LINKS) : 1;
 
+  // ---------------------------------------------------------------------------
+  // SIZES
+  // ---------------------------------------------------------------------------
+  // Tag indexes, pin slots and the buffer macros are laid out for the package
+  // sizes, so a build may only use fewer entries.
+  if (ENTRIES > IN_ENTRIES || ENTRIES % GROUPS != 0 ||
+      ((ENTRIES / GROUPS) & (ENTRIES / GROUPS - 1)) != 0) begin : g_entries_check
+    $error("ENTRIES must be %0d times a power of two and at most %0d", GROUPS, IN_ENTRIES);
+  end
+  if (ACK_SLOTS > ACK_ENTRIES || ACK_SLOTS < 2) begin : g_ack_entries_check
+    $error("ACK_SLOTS must be from 2 to %0d", ACK_ENTRIES);
+  end
+  if (SNOOP_ENTRIES > RSNP_ENTRIES || SNOOP_ENTRIES < 16 ||
+      (SNOOP_ENTRIES & (SNOOP_ENTRIES - 1)) != 0) begin : g_rsnp_entries_check
+    $error("SNOOP_ENTRIES must be a power of two from 16 to %0d", RSNP_ENTRIES);
+  end
 
-  req_entry_t entry_q[IN_ENTRIES];
+
+  req_entry_t entry_q[ENTRIES];
 
   // ---------------------------------------------------------------------------
   // SOCKETS
   // ---------------------------------------------------------------------------
   logic [MAX_SOCKETS-1:0] socket_usable;
+  logic [MAX_SOCKETS-1:0] socket_remote_q;  // a remote socket of this build
+  logic [SOCKET_W-1:0] socket_index_q[MAX_SOCKETS];  // its remote index, also its link
 
-  always_comb begin
+  // The socket map is registered so that cfg.socket_id stays off the entry
+  // paths. It follows the configuration every cycle and is settled once the
+  // bridge leaves reset.
+  always_ff @(posedge clk) begin
     for (int s = 0; s < MAX_SOCKETS; s++) begin
-      socket_usable[s] = 1'b0;
-      if (s < SOCKETS && socket_t'(s) != cfg.socket_id) begin
-        socket_usable[s] = link_usable[
-            LINK_W'(remote_index(socket_t'(s), cfg.socket_id, SOCKETS))] && !cfg.isolated;
+      socket_remote_q[s] <= s < SOCKETS && socket_t'(s) != cfg.socket_id;
+      socket_index_q[s]  <= remote_index(socket_t'(s), cfg.socket_id, SOCKETS);
+    end
+  end
+
+  // Link status is registered too, so a link that fails is seen a cycle later,
+  // as if it had failed then. Every user of it already copes with a link that
+  // fails right after its check.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      socket_usable <= '0;
+    end else begin
+      for (int s = 0; s < MAX_SOCKETS; s++) begin
+        socket_usable[s] <= socket_remote_q[s] && link_usable[LINK_W'(socket_index_q[s])] &&
+                            !cfg.isolated;
       end
     end
   end
@@ -63,14 +99,14 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // REQUEST ENTRY SELECTIONS
   // ---------------------------------------------------------------------------
-  logic             [  IN_ENTRIES-1:0] cam_valid;
-  logic             [  IN_ENTRIES-1:0] cam_has_next;
+  logic             [     ENTRIES-1:0] cam_valid;
+  logic             [     ENTRIES-1:0] cam_has_next;
   // next pointers and the parked flags are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [  IN_INDEX_W-1:0] cam_next            [ IN_ENTRIES];
-  logic             [  IN_ENTRIES-1:0] parked;
+  logic             [  IN_INDEX_W-1:0] cam_next            [  ENTRIES];
+  logic             [     ENTRIES-1:0] parked;
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t                          cam_addr            [ IN_ENTRIES];
+  line_addr_t                          cam_addr            [  ENTRIES];
   logic             [    IN_INDEX_W:0] free_sel;
   logic             [    IN_INDEX_W:0] search_sel;
   logic             [    IN_INDEX_W:0] fab_req_sel;
@@ -114,13 +150,13 @@ module sfx_in_tracker
   logic                                ack_alloc_ready;
   logic             [ ACK_INDEX_W-1:0] ack_alloc_index;
   logic                                ack_alloc_link_ok;
-  logic             [ ACK_ENTRIES-1:0] ack_cam_valid;
-  logic             [ ACK_ENTRIES-1:0] ack_cam_has_next;
+  logic             [   ACK_SLOTS-1:0] ack_cam_valid;
+  logic             [   ACK_SLOTS-1:0] ack_cam_has_next;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [  IN_INDEX_W-1:0] ack_cam_next        [ACK_ENTRIES];
+  logic             [  IN_INDEX_W-1:0] ack_cam_next        [ACK_SLOTS];
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t                          ack_cam_addr        [ACK_ENTRIES];
+  line_addr_t                          ack_cam_addr        [ACK_SLOTS];
   logic                                ack_retire_valid;
   logic             [ ACK_INDEX_W-1:0] ack_retire_index;
   logic                                ack_retire_has_next;
@@ -150,6 +186,7 @@ module sfx_in_tracker
   fab_dat_t                            fab_write;
   logic                                fab_write_ok;
   logic                                fab_write_pop;
+  logic                                fab_write_hold;
   logic                                link_done_valid;
   in_buffer_e                          link_done_buffer;
   logic             [  IN_INDEX_W-1:0] link_done_index;
@@ -214,7 +251,10 @@ module sfx_in_tracker
       .rst_n(rst_n)
   );
 
-  sfx_in_alloc u_alloc (
+  sfx_in_alloc #(
+      .ENTRIES  (ENTRIES),
+      .ACK_SLOTS(ACK_SLOTS)
+  ) u_alloc (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg              (cfg),
@@ -260,7 +300,9 @@ module sfx_in_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   assign send_entry = entry_q[send_sel[IN_INDEX_W-1:0]];
 
-  sfx_in_ack_table u_ack_table (
+  sfx_in_ack_table #(
+      .ACK_SLOTS(ACK_SLOTS)
+  ) u_ack_table (
       .clk              (clk),
       .rst_n            (rst_n),
       .socket_usable    (socket_usable),
@@ -269,7 +311,7 @@ module sfx_in_tracker
       .alloc_index      (ack_alloc_index),
       .alloc_addr       (send_entry.addr),
       .alloc_socket     (send_entry.socket),
-      .alloc_remote     (send_entry.remote),
+      .alloc_remote     (socket_index_q[send_entry.socket]),
       .alloc_link_ok    (ack_alloc_link_ok),
       .alloc_pinned     (send_entry.pinned),
       .alloc_way        (send_entry.way),
@@ -308,7 +350,9 @@ module sfx_in_tracker
       .rsp              (ack_rsp)
   );
 
-  sfx_in_rsnp u_rsnp (
+  sfx_in_rsnp #(
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+  ) u_rsnp (
       .clk              (clk),
       .rst_n            (rst_n),
       .isolated         (cfg.isolated),
@@ -334,7 +378,10 @@ module sfx_in_tracker
       .job_done_index   (link_done_index)
   );
 
-  sfx_in_data u_data (
+  sfx_in_data #(
+      .ENTRIES(ENTRIES),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
+  ) u_data (
       .clk             (clk),
       .rst_n           (rst_n),
       .link_dat_in     (link_dat_in),
@@ -346,6 +393,7 @@ module sfx_in_tracker
       .fab_write       (fab_write),
       .fab_write_ok    (fab_write_ok),
       .fab_write_pop   (fab_write_pop),
+      .fab_write_hold  (fab_write_hold),
       .link_job_valid  (link_job.valid),
       .link_job_ready  (link_job.ready),
       .link_job        (link_job.data),
@@ -399,9 +447,12 @@ module sfx_in_tracker
   assign ack_write.data.pin   = ack_write_pin;
   assign ack_write_ready      = ack_write.ready;
 
-  sfx_in_filter_port u_filter_port (
+  sfx_in_filter_port #(
+      .ENTRIES(ENTRIES)
+  ) u_filter_port (
       .clk             (clk),
       .rst_n           (rst_n),
+      .socket_index    (socket_index_q),
       .entry_q         (entry_q),
       .write_sel       (write_sel),
       .check_sel       (check_sel),
@@ -424,7 +475,9 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // OUTPUT MESSAGES AND DATA JOBS
   // ---------------------------------------------------------------------------
-  sfx_in_send u_send (
+  sfx_in_send #(
+      .ENTRIES(ENTRIES)
+  ) u_send (
       .clk              (clk),
       .rst_n            (rst_n),
       .entry_q          (entry_q),
@@ -450,7 +503,9 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   // INBOUND MESSAGE DECODE
   // ---------------------------------------------------------------------------
-  sfx_in_decode u_decode (
+  sfx_in_decode #(
+      .ENTRIES(ENTRIES)
+  ) u_decode (
       .isolated           (cfg.isolated),
       .entry_q            (entry_q),
       .link_write_valid   (link_write_valid),
@@ -489,11 +544,11 @@ module sfx_in_tracker
   // REQUEST ENTRIES
   // ---------------------------------------------------------------------------
   sfx_in_req_entries #(
-      .SOCKETS(SOCKETS)
+      .ENTRIES(ENTRIES)
   ) u_req_entries (
       .clk                (clk),
       .rst_n              (rst_n),
-      .socket_id          (cfg.socket_id),
+      .socket_index       (socket_index_q),
       .socket_usable      (socket_usable),
       .group_req          (group_req),
       .group_clk          (group_clk),
@@ -618,8 +673,10 @@ module sfx_in_tracker
       .clk          (clk),
       .rst_n        (rst_n),
       .isolated     (cfg.isolated),
+      .candidate    (fab_write_valid && !fab_write_ok),
       .unmatched    (fab_write_unmatched),
       .data         (fab_write),
+      .data_hold    (fab_write_hold),
       .ack_rsp_valid(ack_rsp_valid),
       .ack_rsp_ready(ack_rsp_ready),
       .ack_rsp      (ack_rsp),
