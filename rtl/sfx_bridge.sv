@@ -2,8 +2,17 @@
 module sfx_bridge
   import sfx_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS              = 2,
+    // Entry and set counts. The defaults are the only shipped sizes; smaller
+    // ones serve proofs and reduced layout runs.
+    parameter  int OUTBOUND_ENTRIES     = OUT_ENTRIES,
+    parameter  int INBOUND_ENTRIES      = IN_ENTRIES,
+    parameter  int COMPACK_SLOTS        = ACK_ENTRIES,
+    parameter  int REMOTE_SNOOP_ENTRIES = RSNP_ENTRIES,
+    parameter  int FOREIGN_ENTRIES      = XSNP_ENTRIES,
+    parameter  int EVICTION_ENTRIES     = EVICT_ENTRIES,
+    parameter  int FILTER_SET_COUNT     = FILTER_SETS,
+    localparam int LINKS                = SOCKETS - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -468,7 +477,8 @@ module sfx_bridge
   // OUTBOUND TRACKER
   // ---------------------------------------------------------------------------
   sfx_out_tracker #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS(SOCKETS),
+      .ENTRIES(OUTBOUND_ENTRIES)
   ) u_out_tracker (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -494,7 +504,10 @@ module sfx_bridge
   // INBOUND TRACKER
   // ---------------------------------------------------------------------------
   sfx_in_tracker #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS      (SOCKETS),
+      .ENTRIES      (INBOUND_ENTRIES),
+      .ACK_SLOTS    (COMPACK_SLOTS),
+      .SNOOP_ENTRIES(REMOTE_SNOOP_ENTRIES)
   ) u_in_tracker (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -529,7 +542,9 @@ module sfx_bridge
   // EXPORT SNOOP ENGINE
   // ---------------------------------------------------------------------------
   sfx_export_snoop #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS         (SOCKETS),
+      .FOREIGN_ENTRIES (FOREIGN_ENTRIES),
+      .EVICTION_ENTRIES(EVICTION_ENTRIES)
   ) u_export_snoop (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -554,7 +569,9 @@ module sfx_bridge
   // ---------------------------------------------------------------------------
   // SHARER FILTER
   // ---------------------------------------------------------------------------
-  sfx_sharer_filter u_sharer_filter (
+  sfx_sharer_filter #(
+      .SETS(FILTER_SET_COUNT)
+  ) u_sharer_filter (
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg.user),
