@@ -117,3 +117,43 @@ function automatic string tb_state_name(moesi_e state);
     default: return "?";
   endcase
 endfunction
+
+// COMPLETION BOUND
+// Treq of the interface specification, section Completion bound, computed from
+// its terms with A = 40, B = 16, BI_PACK_TIMEOUT = 16 and ROTATE_QUANTUM = 1.
+// Bit errors add REPLAY_LIMIT resends to the link term h.
+function automatic longint tb_ceil_div(longint numerator, longint denominator);
+  return (numerator + denominator - 1) / denominator;
+endfunction
+
+function automatic longint tb_request_bound(int sockets, int latency, bit bit_errors, int line_requesters,
+                                            int home_requests);
+  longint home_time, fair, pack_wait, quantum, replay_limit;
+  longint link_req, link_snp, queued, hop, snoop_entry, t_snp, t_loc, t_ack, t_rel, w_pin, t_self, t_hold, t_ev;
+  longint w_home, t_out, t_arb;
+  home_time = 40;
+  fair = 16;
+  pack_wait = 16;
+  quantum = 1;
+  replay_limit = 8;
+  link_req = sockets == 2 ? 64 : 21;
+  link_snp = sockets == 2 ? 32 : 10;
+  queued = 64 + tb_ceil_div(link_req + link_snp + LINK_RSP_CREDITS, 3);
+  hop = latency + 8 + queued + (sockets > 2 ? 1 : 0);
+  if (bit_errors) hop += replay_limit * (128 + 64 + 2 * latency + 16);
+  snoop_entry = 3 * fair + 9;
+  t_snp = 4 * hop + 2 * snoop_entry;
+  t_loc = home_time + t_snp + 2 * fair;
+  t_ack = 2 * hop + 2 * fair + 8;
+  t_rel = 2 * hop + 3 * fair + t_ack + 10;
+  if (fair + home_requests * t_loc + home_time + 2 * hop + 2 * fair + 10 > t_rel)
+    t_rel = fair + home_requests * t_loc + home_time + 2 * hop + 2 * fair + 10;
+  w_pin = tb_ceil_div(80, 16) * t_rel;
+  t_self = 6 + w_pin + (pack_wait + t_snp) + t_snp + fair;
+  t_hold = 3 + fair + home_requests * t_loc + home_time + t_self + 2 + hop + 5 + 2 * fair + hop + t_ack + 3 + fair;
+  t_ev = pack_wait + t_snp + 3 * fair + home_requests * t_loc + home_time + 2;
+  w_home = (sockets - 2) * t_hold + t_ev;
+  t_out = 2 * w_home + 2 * t_hold + 2 * hop + 4;
+  t_arb = tb_ceil_div((line_requesters - 1) * quantum + 1, OUT_ENTRIES / line_requesters) * t_out;
+  return t_arb + line_requesters * t_out;
+endfunction

@@ -44,6 +44,7 @@ class tb_home_agent;
   logic [HOME_TAG_W-1:0] next_tag;
   int max_active = 64;
 
+  int bridge_requests_of[line_addr_t];  // proxy requests and writebacks from the bridge, by line
   longint reads_done;
   longint wbs_done;
   longint cancels;
@@ -58,6 +59,7 @@ class tb_home_agent;
 
   function void reset();
     memory.delete();
+    bridge_requests_of.delete();
     waiting.delete();
     ctx.delete();
     lock.delete();
@@ -86,6 +88,7 @@ class tb_home_agent;
     socket_t home;
     if (!tb_decode(req.addr, home) || int'(home) != socket)
       tb_error($sformatf("home %0d: request for line %h homed elsewhere", socket, req.addr));
+    if (from_bridge) bridge_requests_of[req.addr]++;
     entry.req = req;
     entry.from_bridge = from_bridge;
     entry.arrived = tb_cfg::now;

@@ -1,29 +1,35 @@
 module tb_phy
   import sfx_pkg::*;
   import tb_sys_pkg::*;
-(
-    input  logic              clk,
-    input  logic              tx_valid,
-    input  logic [FLIT_W-1:0] tx_data,
-    output logic              rx_valid,
-    output logic [FLIT_W-1:0] rx_data
+#(
+    parameter int BEATS = 1  // PHY beats per flit
+) (
+    input  logic                    clk,
+    input  logic                    tx_valid,
+    input  logic [FLIT_W/BEATS-1:0] tx_data,
+    output logic                    rx_valid,
+    output logic [FLIT_W/BEATS-1:0] rx_data
 );
   localparam int SLOTS = 32;
+  localparam int LANE_W = FLIT_W / BEATS;
 
   logic slot_valid[SLOTS];
   logic slot_bad[SLOTS];
-  logic [FLIT_W-1:0] slot_data[SLOTS];
+  logic [LANE_W-1:0] slot_data[SLOTS];
+  logic [FLIT_W-1:0] assembled;  // beats of the flit coming in
+  int in_beat = 0;  // beat index of the next valid input beat
   int cycle = 0;
   longint sent[4];
   longint corrupted[4];
 
   // FAULT KNOBS
   // Set by the tests through hierarchical names.
+  int latency = 0;  // this direction's latency, 0 takes tb_phy_cfg::latency, set only before a reset
   bit down = 0;  // link down, flits in flight and new ones are lost
   int corrupt_kind = -1;  // flit_kind_e of the next flits to corrupt, -1 for none
   int corrupt_ctl = -1;  // with FLIT_LINK, only this link_ctl_e, -1 for any
   int corrupt_left = 0;
-  int drop_left = 0;  // first-time sequenced flits still to drop
+  int drop_left = 0;  // first-time sequenced flits still to drop, one beat per flit only
   bit drop_before_idle = 1;  // drop only a flit that idle flits follow
   int drop_idle_run = 1;  // how many, at most the latency less one
   longint corrupted_ctl[8];  // link flits corrupted, by link_ctl_e
@@ -39,6 +45,10 @@ module tb_phy
     rx_data = '0;
   end
 
+  function automatic int delay();
+    return latency > 0 ? latency : tb_phy_cfg::latency;
+  endfunction
+
   function automatic bit sequenced(logic [FLIT_W-1:0] flit);
     flit_trailer_t trailer;
     trailer = flit[FLIT_W-1:FLIT_PAYLOAD_W];
@@ -51,7 +61,14 @@ module tb_phy
     return int'(trailer.seq);
   endfunction
 
-  // Each flit may get one flipped bit, so the receiver sees a CRC error. The
+  // Slot of beat b of the flit whose last beat comes in this cycle. Earlier
+  // beats are still in the delay line, because the latency is at least two.
+  function automatic int beat_slot(int b);
+    return (cycle - (BEATS - 1 - b) + delay() - 1) % SLOTS;
+  endfunction
+
+  // Each flit may get one flipped bit, so the receiver sees a CRC error. A
+  // flit is judged when its last beat comes in, which holds the trailer. The
   // input is stored before the output is read, so the drop can look one flit
   // ahead for any latency of two or more.
   always @(posedge clk) begin
@@ -59,28 +76,43 @@ module tb_phy
     flit_trailer_t trailer;
     logic out_valid;
     logic out_bad;
-    logic [FLIT_W-1:0] out_data;
+    logic [LANE_W-1:0] out_data;
+    logic [FLIT_W-1:0] out_flit;
+    logic [FLIT_W-1:0] next_flit;
     int kind;
     int slot;
     int out_slot;
     int next_slot;
+    int beat;
+    int bit_index;
     bit bad;
-    flit = tx_data;
-    trailer = tx_data[FLIT_W-1:FLIT_PAYLOAD_W];
-    kind = int'(trailer.kind);
-    bad = 0;
+    bit last_beat;
 
     // INPUT
-    if (tx_valid && !down) begin
+    beat = in_beat;
+    if (tx_valid && !down) in_beat = (in_beat + 1) % BEATS;
+    else in_beat = 0;
+    assembled[beat*LANE_W+:LANE_W] = tx_data;
+    last_beat = tx_valid && !down && beat == BEATS - 1;
+    slot = (cycle + delay() - 1) % SLOTS;
+    slot_valid[slot] = tx_valid && !down;
+    slot_data[slot] = tx_data;
+    slot_bad[slot] = 0;
+    flit = assembled;
+    trailer = flit[FLIT_W-1:FLIT_PAYLOAD_W];
+    kind = int'(trailer.kind);
+    bad = 0;
+    bit_index = -1;
+    if (last_beat) begin
       sent[kind]++;
       if (tb_phy_cfg::error_kinds[kind] && tb_rng::below(1000000) < tb_phy_cfg::error_ppm) begin
-        flit[tb_rng::below(FLIT_W)] ^= 1'b1;
+        bit_index = tb_rng::below(FLIT_W);
         corrupted[kind]++;
         bad = 1;
       end else if (corrupt_left > 0 && kind == corrupt_kind &&
                    (kind != FLIT_LINK || corrupt_ctl < 0 || int'(trailer.kind_field[2:0]) == corrupt_ctl)) begin
         // flip a CRC bit, so the flit's fields stay readable in a trace
-        flit[FLIT_W-1-tb_rng::below(CRC_W)] ^= 1'b1;
+        bit_index = FLIT_W - 1 - tb_rng::below(CRC_W);
         corrupted[kind]++;
         if (kind == FLIT_LINK) corrupted_ctl[trailer.kind_field[2:0]]++;
         corrupt_left--;
@@ -89,10 +121,10 @@ module tb_phy
                  trailer.kind_field[2:0], trailer.seq);
       end
     end
-    slot = (cycle + tb_phy_cfg::latency - 1) % SLOTS;
-    slot_valid[slot] = tx_valid && !down;
-    slot_data[slot] = flit;
-    slot_bad[slot] = bad;
+    if (bad) begin
+      slot_data[beat_slot(bit_index / LANE_W)][bit_index%LANE_W] ^= 1'b1;
+      for (int b = 0; b < BEATS; b++) slot_bad[beat_slot(b)] = 1;
+    end
 
     // OUTPUT
     out_slot = cycle % SLOTS;
@@ -100,19 +132,22 @@ module tb_phy
     out_data = slot_data[out_slot];
     out_bad = slot_bad[out_slot];
     if (down) delivered_next_seq = 0;
-    if (out_valid && !out_bad && sequenced(out_data) && seq_of(out_data) == delivered_next_seq) begin
+    if (BEATS > 1 && drop_left > 0) $fatal(1, "%m: whole-flit drops need one beat per flit");
+    out_flit = FLIT_W'(out_data);
+    if (BEATS == 1 && out_valid && !out_bad && sequenced(out_flit) && seq_of(out_flit) == delivered_next_seq) begin
       bit idle_after;
       idle_after = 1;
-      for (int k = 0; k < drop_idle_run && k < tb_phy_cfg::latency - 1; k++) begin
+      for (int k = 0; k < drop_idle_run && k < delay() - 1; k++) begin
         next_slot = (cycle + 1 + k) % SLOTS;
-        if (!slot_valid[next_slot] || slot_data[next_slot][FLIT_PAYLOAD_W+1:FLIT_PAYLOAD_W] != FLIT_IDLE) idle_after = 0;
+        next_flit = FLIT_W'(slot_data[next_slot]);
+        if (!slot_valid[next_slot] || next_flit[FLIT_PAYLOAD_W+1:FLIT_PAYLOAD_W] != FLIT_IDLE) idle_after = 0;
       end
       delivered_next_seq = (delivered_next_seq + 1) % 128;
       if (drop_left > 0 && (!drop_before_idle || idle_after)) begin
         out_valid = 0;
         drop_left--;
         dropped++;
-        $display("[%0d] %m: drops the flit with seq %0d", tb_cfg::now, seq_of(out_data));
+        $display("[%0d] %m: drops the flit with seq %0d", tb_cfg::now, seq_of(out_flit));
       end
     end
     rx_valid <= out_valid;

@@ -61,6 +61,20 @@ class tb_ref_model;
     return 1'b0;
   endfunction
 
+  // Socket-level state of a line: M, O or E of its one writer, else S if any
+  // cache holds it, else I.
+  function moesi_e socket_state(line_addr_t line, int socket);
+    moesi_e state;
+    state = ST_I;
+    if (!holder.exists(line)) return state;
+    foreach (holder[line][who]) begin
+      if (who / REQUESTERS != socket) continue;
+      if (holder[line][who] != ST_S) return moesi_e'(holder[line][who]);
+      state = ST_S;
+    end
+    return state;
+  endfunction
+
   function void reset_all();
     value.delete();
     holder.delete();

@@ -2,7 +2,8 @@ module tb_reset_mon
   import sfx_pkg::*;
   import tb_sys_pkg::*;
 #(
-    parameter int SOCKET = 0
+    parameter int SOCKET = 0,
+    parameter int LINKS  = 1
 ) (
     input logic                   clk,
     input logic                   rst_n,            // this bridge's own reset
@@ -16,8 +17,8 @@ module tb_reset_mon
     input logic                   snp_out_valid,
     input logic                   rsp_out_valid,
     input logic                   dat_out_valid,
-    input logic                   tx_valid,
-    input logic [            1:0] pm_req,
+    input logic [      LINKS-1:0] tx_valid,
+    input logic [    2*LINKS-1:0] pm_req,
     input logic                   pready,
     input logic                   pslverr,
     input logic                   irq,
@@ -50,8 +51,8 @@ module tb_reset_mon
           fail("ingress credit pulsed in reset");
         if (req_out_valid !== 1'b0 || snp_out_valid !== 1'b0 || rsp_out_valid !== 1'b0 || dat_out_valid !== 1'b0)
           fail("fabric egress valid in reset");
-        if (tx_valid !== 1'b0) fail("phy_tx_valid in reset");
-        if (pm_req !== PM_ACTIVE) fail($sformatf("phy_pm_req %0d in reset", pm_req));
+        if (tx_valid !== '0) fail("phy_tx_valid in reset");
+        if (pm_req !== {LINKS{PM_ACTIVE}}) fail($sformatf("phy_pm_req %h in reset", pm_req));
         if (pready !== 1'b0 || pslverr !== 1'b0) fail("APB ready or error in reset");
         if (irq !== 1'b0) fail("irq in reset");
         if (way_retain !== '0) fail($sformatf("filter_way_retain %h in reset", way_retain));
@@ -68,12 +69,12 @@ module tb_reset_mon
       if (out_of_reset == 0) begin
         if (req_out_valid !== 1'b0 || snp_out_valid !== 1'b0 || rsp_out_valid !== 1'b0 || dat_out_valid !== 1'b0)
           fail("fabric egress valid in the first cycle after reset");
-        if (tx_valid !== 1'b0) fail("phy_tx_valid in the first cycle after reset");
+        if (tx_valid !== '0) fail("phy_tx_valid in the first cycle after reset");
         if (irq !== 1'b0) fail("irq in the first cycle after reset");
-        if (pm_req !== PM_ACTIVE) fail("phy_pm_req not PM_ACTIVE in the first cycle after reset");
+        if (pm_req !== {LINKS{PM_ACTIVE}}) fail("phy_pm_req not PM_ACTIVE in the first cycle after reset");
       end
       if (out_of_reset < 2048 && way_retain !== '0) fail($sformatf("filter_way_retain %h during the reset sweep", way_retain));
-      if (quiet && tx_valid === 1'b1) fail("phy_tx_valid while the link must stay down");
+      if (quiet && (|tx_valid) === 1'b1) fail("phy_tx_valid while the link must stay down");
       in_reset <= 0;
       out_of_reset <= out_of_reset + 1;
     end
