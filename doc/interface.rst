@@ -165,8 +165,11 @@ port                  dir  width        description
 A flit crosses a quad link in two beats on consecutive cycles, beat 0 carrying
 flit bits 151:0 and beat 1 carrying bits 303:152, with the valid bit high for
 each beat. The first valid beat after ``phy_link_up`` rises is beat 0, and both
-ends count beats from there. The bridge never sends a lone beat, so beat framing
-holds until the link goes down. A quad flit slot is two cycles.
+ends count beats from there. The bridge never sends a lone beat, but it may send
+a beat 1 in the cycle in which ``phy_pm_ack`` reports standby or sleep, and the
+PHY may drop that beat. The receiver therefore also restarts its count while the
+PHY reports standby or sleep, and the first valid beat after the exit is again
+beat 0. A quad flit slot is two cycles.
 
 While a link is up, active and usable, the transmitter sends a flit in every
 flit slot, an idle flit when it has nothing else. The valid outputs are low in
@@ -655,7 +658,7 @@ VC   initial credits        stands for                                    return
 ===  =====================  ============================================  ==============================================
 REQ  64 duo, 21 quad        inbound entries (``link_req_credits``)        an inbound entry frees, and never before the filter's reset sweep ends
 SNP  32 duo, 10 quad        remote snoop entries (``link_snp_credits``)   a remote snoop entry frees
-RSP  64                     RSP receive queue slots                       the message leaves the RSP receive queue
+RSP  64                     RSP receive queue slots                       the message reaches its unit
 DAT  64                     data flits                                    the flit is written into its tracker buffer
 ===  =====================  ============================================  ==============================================
 
@@ -664,6 +667,11 @@ SNP receive queues are as deep as their credits. RSP consumers and the tracker
 buffer write ports never block, because link data has priority at the buffer
 write port and every buffer was reserved by the request. So responses always
 sink, and snoops never wait behind requests.
+
+In quad, each unit takes one RSP and one DAT message a cycle from the three
+links, served in rotating order. A message that must wait stays in a hold queue
+of its link, one per class and as deep as the class's credits, and its credit
+returns when it reaches the unit.
 
 Credit returns ride only in sequenced flits, as one ``{credit_vc,
 credit_count}`` per flit of up to 7 credits of one VC. When credits are owed and
