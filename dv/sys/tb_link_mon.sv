@@ -22,10 +22,12 @@ module tb_link_mon
   longint replay_requests;
   longint gaps;  // runs of sequence numbers never sent
   longint rsp_ops[16];  // first-time RSP headers by opcode
+  longint link_ctl[8];  // link flits by link_ctl_e
   int next_seq;
   bit in_gap;
   bit want_beat1;  // the second flit of a line must follow the first
   tag_t beat1_tag;
+  bit idle_split;  // reported once
   int beat;  // PHY beat expected next
   int slot_cycle;
   logic [FLIT_W-1:0] assembled;
@@ -41,9 +43,11 @@ module tb_link_mon
     replay_requests = 0;
     gaps = 0;
     for (int k = 0; k < 16; k++) rsp_ops[k] = 0;
+    for (int k = 0; k < 8; k++) link_ctl[k] = 0;
     next_seq = 0;
     in_gap = 0;
     want_beat1 = 0;
+    idle_split = 0;
     beat = 0;
     slot_cycle = 0;
     lone_beats = 0;
@@ -72,8 +76,13 @@ module tb_link_mon
     if (trailer.crc !== tb_crc16({flit[FLIT_PAYLOAD_W+31:FLIT_PAYLOAD_W], payload}))
       tb_error($sformatf("%s: transmitted flit with a bad CRC (kind %0d seq %0d)", NAME, trailer.kind, trailer.seq));
     if (trailer.kind == FLIT_IDLE || trailer.kind == FLIT_LINK) begin
+      if (trailer.kind == FLIT_IDLE && want_beat1 && !idle_split) begin
+        tb_error($sformatf("%s: an idle flit split the data flits to tag %h", NAME, beat1_tag));
+        idle_split = 1;
+      end
       if (trailer.credit_count != 0 || trailer.credit_vc != 0 || trailer.seq != 0)
         tb_error($sformatf("%s: credits or seq in an unsequenced flit (kind %0d)", NAME, trailer.kind));
+      if (trailer.kind == FLIT_LINK) link_ctl[trailer.kind_field[2:0]]++;
       if (trailer.kind == FLIT_LINK && trailer.kind_field[2:0] == LCTL_REPLAY_REQ) begin
         if (replay_requests < 4)
           $display("[%0d] %s: replay request from seq %0d, ack %0d", tb_cfg::now, NAME, payload[SEQ_W-1:0],

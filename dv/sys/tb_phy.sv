@@ -88,6 +88,8 @@ module tb_phy
     bit bad;
     bit last_beat;
 
+    if (down) foreach (slot_valid[k]) slot_valid[k] = 0;
+
     // INPUT
     beat = in_beat;
     if (tx_valid && !down) in_beat = (in_beat + 1) % BEATS;
