@@ -132,6 +132,7 @@ module tb_quad;
   logic pair_ack[PAIRS][2];
   logic pair_wake[PAIRS][2];
   int beat_trace = 0;  // prints every beat sent and received until it counts down to zero
+  int phy_drop_low = 0;
 
   always_comb begin
     for (int s = 0; s < SOCKETS; s++)
@@ -249,6 +250,10 @@ module tb_quad;
       // is down. A bridge's outputs in the first cycle of reset are not yet
       // reset values, so nothing sent then may reach the peer.
       initial u_phy.down = 1;
+
+      // +phy_drop_low makes the PHY drop what is sent while it reports
+      // standby or sleep, the beat 1 of the acknowledgement cycle included.
+      always @(negedge clk) u_phy.mute <= phy_drop_low != 0 && g_pair[pair_of(s, PEER)].u_power.state != PM_ACTIVE;
       always @(negedge clk) u_phy.down <= link_up[s][l] !== 1'b1 || link_up[PEER][PEER_LINK] !== 1'b1;
 
       initial begin

@@ -296,6 +296,7 @@ initial begin
   if ($value$plusargs("trace_line=%h", tb_cfg::trace_line)) ;
   if ($value$plusargs("flit_trace=%d", flit_trace)) ;
   if ($value$plusargs("beat_trace=%d", beat_trace)) ;
+  if ($value$plusargs("phy_drop_low=%d", phy_drop_low)) ;
   if (tb_phy_cfg::latency < 2 || tb_phy_cfg::latency + phy_spread > PHY_LATENCY_MAX)
     $fatal(1, "PHY latency out of range");
   tb_rng::seed(longint'(seed));
@@ -324,7 +325,7 @@ initial begin
 end
 
 `QUAD_TEST("rd_shared_sharers", test_rd_shared_sharers())
-`QUAD_TEST("rd_own_sharers", test_rd_own_sharers())
+`QUAD_TESTS({"rd_own_sharers", "rd_own_sharers_drop_low"}, test_rd_own_sharers())
 `QUAD_TEST("upgrade_sharers", test_upgrade_sharers())
 `QUAD_TEST("wb_sharers", test_wb_sharers())
 `QUAD_TEST("home_snoop_sharers", test_home_snoop_sharers())
@@ -335,7 +336,7 @@ end
 `QUAD_TEST("link_out_of_credit", test_link_out_of_credit())
 `QUAD_TEST("link_sleep_busy", test_link_sleep_busy())
 `QUAD_TEST("two_links_same_cycle", test_two_links_same_cycle())
-`QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3"}, test_random_mix(test_cycles))
+`QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low"}, test_random_mix(test_cycles))
 `QUAD_TEST("random_bit_errors", test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))
 `QUAD_TEST("random_reset", test_random_reset(test_cycles))

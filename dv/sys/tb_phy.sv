@@ -26,6 +26,7 @@ module tb_phy
   // Set by the tests through hierarchical names.
   int latency = 0;  // this direction's latency, 0 takes tb_phy_cfg::latency, set only before a reset
   bit down = 0;  // link down, flits in flight and new ones are lost
+  bit mute = 0;  // beats sent now are lost, those in flight still arrive
   int corrupt_kind = -1;  // flit_kind_e of the next flits to corrupt, -1 for none
   int corrupt_ctl = -1;  // with FLIT_LINK, only this link_ctl_e, -1 for any
   int corrupt_left = 0;
@@ -95,9 +96,9 @@ module tb_phy
     if (tx_valid && !down) in_beat = (in_beat + 1) % BEATS;
     else in_beat = 0;
     assembled[beat*LANE_W+:LANE_W] = tx_data;
-    last_beat = tx_valid && !down && beat == BEATS - 1;
+    last_beat = tx_valid && !down && !mute && beat == BEATS - 1;
     slot = (cycle + delay() - 1) % SLOTS;
-    slot_valid[slot] = tx_valid && !down;
+    slot_valid[slot] = tx_valid && !down && !mute;
     slot_data[slot] = tx_data;
     slot_bad[slot] = 0;
     flit = assembled;
@@ -231,7 +232,7 @@ module tb_phy_power
         end else if (timer <= 1) begin
           power <= PHY_LOW;
           state <= target;
-          if (trace) $display("PHY enters power state %0d at cycle %0d after reset", target, cycles);
+          if (trace) $display("%m: PHY enters power state %0d at cycle %0d after reset", target, cycles);
         end else begin
           timer <= timer - 1;
         end
@@ -246,7 +247,7 @@ module tb_phy_power
           power <= PHY_ACTIVE;
           state <= PM_ACTIVE;
           for (int s = 0; s < 2; s++) wake[s] <= 0;
-          if (trace) $display("PHY active again at cycle %0d after reset", cycles);
+          if (trace) $display("%m: PHY active again at cycle %0d after reset", cycles);
         end else begin
           timer <= timer - 1;
           for (int s = 0; s < 2; s++) wake[s] <= wake[s] | (pm_req[1-s] !== state);
