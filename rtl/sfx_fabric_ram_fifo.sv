@@ -35,7 +35,11 @@ module sfx_fabric_ram_fifo #(
   logic read_q;
   logic [OUT_COUNT_W-1:0] out_count;
   logic out_empty;
+  logic bypass;  // the push goes straight to the output stage
+  logic ram_push;
+  logic out_push;
   T read_data;
+  T out_push_data;
 
   assign push_bits = push_data;
 
@@ -45,7 +49,7 @@ module sfx_fabric_ram_fifo #(
       .WIDTH(RAM_W)
   ) u_ram (
       .clk  (clk),
-      .wen  (push),
+      .wen  (ram_push),
       .waddr(write_ptr),
       .wdata(push_bits[RAM_W-1:0]),
       .ren  (read),
@@ -54,9 +58,16 @@ module sfx_fabric_ram_fifo #(
   );
 
   always_ff @(posedge clk) begin
-    if (push) side[write_ptr] <= push_bits[WIDTH-1:RAM_W];
+    if (ram_push) side[write_ptr] <= push_bits[WIDTH-1:RAM_W];
     if (read) side_q <= side[read_ptr];
   end
+
+  // BYPASS
+  // A push that finds the RAM empty and no read in flight goes straight to
+  // the output stage, which saves the RAM write and read cycles. Every older
+  // entry is then in the output stage, so order is kept.
+  assign bypass = stored == '0 && !read_q && out_count < OUT_COUNT_W'(OUT_DEPTH);
+  assign ram_push = push && !bypass;
 
   // POINTERS
   // A slot is read only after the cycle that wrote it, so the RAM never sees
@@ -70,15 +81,17 @@ module sfx_fabric_ram_fifo #(
       stored    <= '0;
       read_q    <= 1'b0;
     end else begin
-      if (push) write_ptr <= write_ptr + 1'b1;
+      if (ram_push) write_ptr <= write_ptr + 1'b1;
       if (read) read_ptr <= read_ptr + 1'b1;
-      stored <= stored + COUNT_W'(push) - COUNT_W'(read);
+      stored <= stored + COUNT_W'(ram_push) - COUNT_W'(read);
       read_q <= read;
     end
   end
 
   // OUTPUT STAGE
   assign read_data = T'({side_q, ram_rdata});
+  assign out_push = read_q || (push && bypass);
+  assign out_push_data = read_q ? read_data : push_data;
 
   sfx_fabric_fifo #(
       .T    (T),
@@ -86,8 +99,8 @@ module sfx_fabric_ram_fifo #(
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (read_q),
-      .push_data(read_data),
+      .push     (out_push),
+      .push_data(out_push_data),
       .pop      (out_valid && out_ready),
       .head     (out_data),
       .empty    (out_empty),
