@@ -36,6 +36,7 @@ module sfx_link_tx_pack
 
   typedef logic [LINK_CREDIT_W-1:0] credit_t;
 
+  logic [HDR_VCS-1:0] hdr_valid;  // offered by the link switch
   logic [HDR_VCS-1:0] hq_push_valid;
   link_msg_t hq_push_data[HDR_VCS];
   logic [HDR_VCS-1:0] hq_push_ready;
@@ -61,10 +62,20 @@ module sfx_link_tx_pack
   logic bi_expired;
   logic [FLIT_PAYLOAD_W-1:0] ctrl_payload;
 
+  logic queues_empty;
+  logic [HDR_VCS-1:0] bypass_hdr;  // offered headers that may leave at once
+  logic bypass_snp_bi;
+  logic bypass_start;  // a bypass header may start a control flit
+  logic [HDR_VCS-1:0] bypass_take;
+  flit_hdr_t bypass_slot[HDRS_PER_FLIT];
+
   // ---------------------------------------------------------------------------
   // HEADER AND DATA QUEUES
   // ---------------------------------------------------------------------------
-  assign hq_push_valid = {tx_rsp_valid, tx_snp_valid, tx_req_valid};
+  // A header that leaves through the bypass in its arrival cycle is not
+  // written to its queue.
+  assign hdr_valid = {tx_rsp_valid, tx_snp_valid, tx_req_valid};
+  assign hq_push_valid = hdr_valid & ~bypass_take;
   assign hq_push_data[VC_REQ] = tx_req;
   assign hq_push_data[VC_SNP] = tx_snp;
   assign hq_push_data[VC_RSP] = tx_rsp;
@@ -205,8 +216,47 @@ module sfx_link_tx_pack
   assign snp_head_bi = hq_count[VC_SNP] != '0 && is_back_invalidation(hq_head[VC_SNP][0]);
   assign bi_expired = bi_timer >= bi_pack_timeout;
 
-  assign tx.ctrl_ready = avail_total != '0 && tx.room_one &&
-      (avail_total >= TOTAL_W'(HDR_HEADS) || !bi_wait || bi_expired);
+  // BYPASS
+  // With all three header queues empty, the headers offered in this cycle
+  // can form the control flit themselves, each VC in its own slot. The packed
+  // slots are then all empty, so the two are merged with an OR. A
+  // back-invalidation alone still waits in its queue.
+  always_comb begin
+    queues_empty = 1'b1;
+    for (int v = 0; v < HDR_VCS; v++) begin
+      if (hq_count[v] != '0) begin
+        queues_empty = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < HDR_VCS; v++) begin
+      bypass_hdr[v] = queues_empty && hdr_valid[v] && tx.credit[v] != '0;
+    end
+  end
+
+  assign bypass_snp_bi = is_back_invalidation(tx_snp);
+  assign bypass_start = tx.room_one &&
+      (bypass_hdr[VC_REQ] || bypass_hdr[VC_RSP] || (bypass_hdr[VC_SNP] && !bypass_snp_bi));
+
+  always_comb begin
+    for (int v = 0; v < HDR_VCS; v++) begin
+      bypass_take[v] = tx.send_ctrl && bypass_start && bypass_hdr[v];
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < HDR_VCS; v++) begin
+      bypass_slot[v] = '0;
+      if (bypass_hdr[v]) begin
+        bypass_slot[v] = header_of(hq_push_data[v], vc_e'(v));
+      end
+    end
+  end
+
+  assign tx.ctrl_ready = bypass_start || (avail_total != '0 && tx.room_one &&
+      (avail_total >= TOTAL_W'(HDR_HEADS) || !bi_wait || bi_expired));
   assign tx.data_ready = dq_count >= QUEUE_COUNT_W'(BEATS_PER_LINE) &&
       tx.credit[VC_DAT] >= credit_t'(BEATS_PER_LINE) && tx.room_two;
 
@@ -216,7 +266,7 @@ module sfx_link_tx_pack
   always_comb begin
     for (int v = 0; v < HDR_VCS; v++) begin
       hq_pop[v] = tx.send_ctrl ? take[v] : '0;
-      tx.hdr_pop[v] = hq_pop[v];
+      tx.hdr_pop[v] = hq_pop[v] | TAKE_W'(bypass_take[v]);
     end
   end
 
@@ -228,7 +278,7 @@ module sfx_link_tx_pack
   always_comb begin
     ctrl_payload = '0;
     for (int s = 0; s < HDRS_PER_FLIT; s++) begin
-      ctrl_payload[s*HDR_W+:HDR_W] = slot_hdr[s];
+      ctrl_payload[s*HDR_W+:HDR_W] = slot_hdr[s] | bypass_slot[s];
     end
   end
 
