@@ -42,6 +42,9 @@ module sfx_link_rxq #(
 
   logic bypass;  // writes go straight to the output buffer
   logic [OUT_CNT_W-1:0] write_count;
+  logic forward;  // the first write is offered in its own cycle
+  logic forward_taken;
+  logic [WIDTH-1:0] first_data;
   logic issue;
   logic inflight;
   logic [BANK_W-1:0] inflight_bank;
@@ -50,7 +53,7 @@ module sfx_link_rxq #(
   logic [OUT_PTR_W-1:0] out_write;
   logic [OUT_PTR_W-1:0] out_read;
   logic [OUT_CNT_W-1:0] out_count;
-  logic out_pop;
+  logic out_pop;  // the head of the output buffer leaves
   logic [OUT_CNT_W-1:0] out_push;
 
   // WRITE PLACEMENT
@@ -128,10 +131,25 @@ module sfx_link_rxq #(
     end
   end
 
+  // FORWARD
+  // With the output buffer empty as well, the first write is offered at once
+  // and is only written to the buffer when it is not taken.
+  always_comb begin
+    first_data = write_data[0];
+    for (int i = WRITES - 1; i >= 0; i--) begin
+      if (write_valid[i]) begin
+        first_data = write_data[i];
+      end
+    end
+  end
+
+  assign forward       = bypass && out_count == '0 && write_total != '0;
+  assign forward_taken = forward && out_ready;
+
   // OUTPUT BUFFER
-  assign out_valid = out_count != '0;
-  assign out_data  = out_buffer[out_read];
-  assign out_pop   = out_valid && out_ready;
+  assign out_valid     = out_count != '0 || forward;
+  assign out_data      = out_count != '0 ? out_buffer[out_read] : first_data;
+  assign out_pop       = out_count != '0 && out_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,7 +163,7 @@ module sfx_link_rxq #(
     end
   end
 
-  assign out_push = bypass ? write_count : OUT_CNT_W'(inflight);
+  assign out_push = bypass ? write_count - OUT_CNT_W'(forward_taken) : OUT_CNT_W'(inflight);
 
   always_ff @(posedge clk) begin
     if (inflight) begin
@@ -153,8 +171,8 @@ module sfx_link_rxq #(
     end
     if (bypass) begin
       for (int i = 0; i < WRITES; i++) begin
-        if (write_valid[i]) begin
-          out_buffer[out_write+OUT_PTR_W'(write_offset[i])] <= write_data[i];
+        if (write_valid[i] && !(forward_taken && write_offset[i] == '0)) begin
+          out_buffer[out_write+OUT_PTR_W'(write_offset[i])-OUT_PTR_W'(forward_taken)] <= write_data[i];
         end
       end
     end
