@@ -323,7 +323,9 @@ The outbound tracker before its changes and the sharer filter were run on
 the RTL of commit 2bab3f4 (the filter's files are the same on the merged
 branch). The outbound tracker with its changes, both link units and the
 inbound tracker were run after the merge of main, which brought the split
-link transmitter.
+link transmitter. The two link rows with the latency changes were run on
+those changes (see Read latency), and their ten worst endpoints come from
+the same ``report_checks`` at WC.
 
 .. list-table::
    :header-rows: 1
@@ -370,6 +372,18 @@ link transmitter.
      - 9,925
      - +479.7
      - +23.7
+     - 0
+   * - ``sfx_link_tx`` with the header bypass (see Read latency)
+     - 19,728
+     - 3,753
+     - +235.2
+     - +10.5
+     - 0
+   * - ``sfx_link_rx`` with the arrival-cycle check and the queue forward
+     - 72,174
+     - 9,956
+     - +373.7
+     - +26.4
      - 0
    * - ``sfx_in_tracker``
      - 184,746
@@ -463,6 +477,33 @@ Slack in ps at WC, start point, then end point.
    772.4  u_req_queue.out_buffer[3][59]
    772.4  u_req_queue.out_buffer[3][61]
    772.4  u_req_queue.out_buffer[3][56]
+
+``sfx_link_tx`` with the header bypass (none fails; the ten worst)::
+
+   235.2  tx_rsp_valid -> seq_sent (output)
+   331.9  replay_limit[1] -> replay_limit_hit (output)
+   444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[0]
+   444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[1]
+   444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[2]
+   444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[3]
+   444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[4]
+   444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[5]
+   444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[6]
+   455.3  tx_rsp_valid -> u_replay.tx.next_seq[6]
+
+``sfx_link_rx`` with the arrival-cycle check and the queue forward (none
+fails; the ten worst)::
+
+   373.7  phy_rx_flit[259] -> expected[4]
+   378.0  phy_rx_flit[259] -> expected[6]
+   378.9  phy_rx_flit[259] -> expected[5]
+   403.2  phy_rx_flit[259] -> ctl.replay_send
+   403.2  phy_rx_flit[259] -> replay_pending
+   403.2  phy_rx_flit[259] -> replay_timer[0]
+   406.6  phy_rx_flit[259] -> replay_timer[2]
+   409.6  phy_rx_flit[259] -> replay_timer[3]
+   409.6  phy_rx_flit[259] -> replay_timer[4]
+   409.6  phy_rx_flit[259] -> replay_timer[5]
 
 ``sfx_in_tracker``::
 
@@ -656,6 +697,187 @@ extracted parasitics and propagated clocks.
 
 The CRC tree meets 600 MHz at the slow corner inside the 667 ps that the port
 budgets leave it. In the link it sits between flops and gets the whole period.
+
+Read latency
+------------
+
+``sys/lat_read`` (run by ``make test``) measures the unloaded cross-socket
+read on duo. A caching agent of socket R (socket 0) reads a line homed at
+socket H (socket 1), first a line that the filter holds with R as its only
+sharer, so the self-snoop is answered from the filter, and then a line that
+needs a filter allocation. The time runs from the read at R's fabric port
+(``fab_req_in_valid``) to the last data beat at R's fabric port
+(``fab_dat_out_valid``). The PHY model takes 12 cycles each way and the home
+agent model 40 cycles.
+
+Both reads now take 128 cycles, down from 133. The test leaves the link idle
+for 200 cycles before each read, which is longer than the default
+``STANDBY_IDLE`` of 64, so every measured read finds the link in standby and
+waits 31 cycles for the PHY model's standby exit of 32 cycles. The other 97
+cycles are the read itself. The budget of 86 cycles assumes an active link.
+
+Stages
+~~~~~~
+
+We took the stage times from a waveform dump of ``sys/lat_read`` (seed 1),
+before and after the changes below. The table follows the filter-hit read,
+and the allocation read has the same times. Each stage ends where the next
+one starts, and the cycles are counted at the first beat of a line except in
+the last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 10 10 10
+
+   * - stage
+     - ends when
+     - budget
+     - before
+     - now
+   * - fabric ingress and request queue
+     - the allocation arbiter takes the request (``arb.pop``)
+     - 4
+     - 1
+     - 1
+   * - outbound allocation
+     - the entry's link request is picked for sending
+     -
+     - 3
+     - 3
+   * - outbound send
+     - the request is offered to the link switch
+     -
+     - 1
+     - 1
+   * - link wake from standby
+     - the link is active again
+     - none
+     - 31
+     - 31
+   * - link transmit queue and packing
+     - the control flit leaves on ``phy_tx_flit``
+     - 16
+     - 2
+     - 2
+   * - PHY
+     - the flit arrives on ``phy_rx_flit`` at H
+     -
+     - 12
+     - 12
+   * - link receive and unpack
+     - the request leaves H's link receiver
+     -
+     - 3
+     - 1
+   * - link switch
+     - the request is offered to the inbound tracker
+     -
+     - 0
+     - 0
+   * - inbound allocation
+     - the proxy request is offered to the fabric port
+     - 3
+     - 3
+     - 3
+   * - proxy request out of the fabric port
+     - ``fab_req_out_valid`` at H
+     -
+     - 1
+     - 1
+   * - home agent
+     - the first data beat arrives on ``fab_dat_in_valid``
+     - 42
+     - 41
+     - 41
+   * - data into the inbound tracker
+     - the beat is offered to the inbound tracker
+     - 18
+     - 3
+     - 1
+   * - inbound tracker
+     - the beat is offered to the link switch
+     -
+     - 7
+     - 7
+   * - data out over the link
+     - the first data flit leaves on ``phy_tx_flit``
+     -
+     - 4
+     - 4
+   * - PHY
+     - the flit arrives at R
+     -
+     - 12
+     - 12
+   * - link receive
+     - the beat leaves R's link receiver
+     -
+     - 2
+     - 1
+   * - outbound tracker
+     - the beat is offered to the fabric port
+     - 3
+     - 5
+     - 5
+   * - delivery beats
+     - the second beat leaves on ``fab_dat_out_valid``
+     -
+     - 2
+     - 2
+   * - total
+     -
+     - 86
+     - 133
+     - 128
+
+A budget stands beside the first stage of its group, and the group runs to
+the next budget. Without the wake the groups take
+5, 15, 4, 41, 25 and 7 cycles against budgets of 4, 16, 3, 42, 18 and 3.
+
+The home agent snoops the bridge in the cycle after the proxy request. The
+self-snoop reaches the export snoop engine one cycle after it arrives (three
+before), the engine looks up the filter and answers in five cycles, and the
+answer leaves one cycle later, so it is answered 33 cycles before the data
+and does not add to the read.
+
+Changes
+~~~~~~~
+
+These changes shortened the read:
+
+- The fabric port's RAM FIFOs (the data ingress and the self-snoop queue)
+  hand a push that finds them empty, with no read in flight, straight to
+  their three-entry output stage. The RAM write and read are skipped, which
+  saves two cycles.
+- The link receiver checks the CRC and the sequence number of a flit in its
+  arrival cycle, and its accept register is the first flop behind the PHY
+  input. This saves one cycle in each direction. The CRC error event is
+  registered, and credit returns still reach the transmitter two cycles
+  after the arrival.
+- A receive queue that is empty offers the first header of a flit in the
+  cycle it is written and keeps it only when it is not taken, which saves
+  one cycle for requests, snoops and responses.
+- A header offered to the transmitter while all three header queues are
+  empty goes into the control flit of that cycle, in the slot of its VC,
+  instead of waiting one cycle in its queue. A back-invalidation alone
+  still waits for a full flit or its time-out. This saves one cycle on an
+  active link. In ``sys/lat_read`` the request waits in the queue for the
+  link's wake anyway, so the saving does not show there.
+
+The link units still meet 600 MHz before placement: ``sfx_link_tx`` at
++235.2 ps and ``sfx_link_rx`` at +373.7 ps of setup slack at WC (see the
+timing table). Their worst paths now start at ports: the offered header
+through the flit choice to ``seq_sent``, and the PHY input through the CRC
+to the expected sequence number. The efficiency tests keep their targets: ``sys/eff_fresh``
+100.00 %, ``sys/eff_evicting`` 85.72 % and ``sys/eff_max_latency`` 99.28 %.
+
+The remaining stages above their budget sit in the trackers. The inbound
+tracker takes 7 cycles from the first data beat to the link, because it
+writes both beats into its buffer and starts the link job only after the
+second. The outbound tracker takes 5 cycles from the first link beat to
+the fabric port, for the same reason. Outbound allocation takes 4 cycles
+where 3 remain in its budget, and inbound allocation with the proxy request
+4 where 3 are budgeted.
 
 Not yet run
 -----------
