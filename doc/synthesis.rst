@@ -696,7 +696,9 @@ extracted parasitics and propagated clocks.
      - +88.4 ps (``message[257]`` to ``crc[3]``)
 
 The CRC tree meets 600 MHz at the slow corner inside the 667 ps that the port
-budgets leave it. In the link it sits between flops and gets the whole period.
+budgets leave it. In the transmitter it sits between flops and gets the whole
+period. In the receiver it starts at the PHY input, and the worst path through
+it keeps +373.7 ps of setup slack in the unit run.
 
 Read latency
 ------------
