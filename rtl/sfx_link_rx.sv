@@ -74,9 +74,6 @@ module sfx_link_rx
   logic peer_credit_valid;
   vc_e peer_credit_vc;
   logic [CREDIT_COUNT_W-1:0] peer_credit_count;
-  logic credit_return_valid;
-  vc_e credit_return_vc;
-  logic [CREDIT_COUNT_W-1:0] credit_return_count;
 
   flit_hdr_t accept_hdr[HDRS_PER_FLIT];
   logic [HDRS_PER_FLIT-1:0] queue_write[HDR_VCS];
@@ -89,12 +86,19 @@ module sfx_link_rx
   logic [$clog2(2**$clog2(RSP_CAPACITY)+1)-1:0] rsp_occupancy;
 
   // ---------------------------------------------------------------------------
-  // INPUT
+  // INPUT REGISTER
   // ---------------------------------------------------------------------------
-  // The flit is checked and its sequence number compared in its arrival
-  // cycle, and the accept register below is its first flop.
-  assign in_valid = phy_rx_valid && rst_n;
-  assign in_flit  = phy_rx_flit;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= phy_rx_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_flit <= phy_rx_flit;
+  end
 
   // ---------------------------------------------------------------------------
   // CHECK
@@ -114,16 +118,7 @@ module sfx_link_rx
   assign in_order = in_good && in_sequenced && in_distance == '0;
   assign out_of_order = in_good && in_sequenced && in_distance != '0 &&
       in_distance < SEQ_W'(REPLAY_DEPTH);
-
-  // The error event is registered, so the CRC tree behind the PHY input does
-  // not also drive an output.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      crc_error <= 1'b0;
-    end else begin
-      crc_error <= in_bad;
-    end
-  end
+  assign crc_error = in_bad;
 
   // ---------------------------------------------------------------------------
   // SEQUENCE AND REPLAY REQUEST
@@ -215,31 +210,15 @@ module sfx_link_rx
   assign ctl.peer_ack          = peer_ack;
   assign ctl.peer_replay_valid = peer_replay_valid;
   assign ctl.peer_replay_seq   = peer_replay_seq;
-  assign ctl.peer_credit_valid = credit_return_valid;
-  assign ctl.peer_credit_vc    = credit_return_vc;
-  assign ctl.peer_credit_count = credit_return_count;
-
-  // CREDIT RETURN STAGE
-  // Credit returns reach the transmitter two cycles after the flit's arrival,
-  // as they did before the input register was removed. The credit proof's
-  // ghost count follows the channel with exactly this delay.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      credit_return_valid <= 1'b0;
-      credit_return_vc    <= VC_REQ;
-      credit_return_count <= '0;
-    end else begin
-      credit_return_valid <= peer_credit_valid;
-      credit_return_vc    <= peer_credit_vc;
-      credit_return_count <= peer_credit_count;
-    end
-  end
+  assign ctl.peer_credit_valid = peer_credit_valid;
+  assign ctl.peer_credit_vc    = peer_credit_vc;
+  assign ctl.peer_credit_count = peer_credit_count;
 
   // ---------------------------------------------------------------------------
   // DATA FLITS
   // ---------------------------------------------------------------------------
   // The consumer never blocks, so the DAT slot is free as soon as it leaves.
-  assign rx_dat_valid = accept_valid && accept_kind == FLIT_DATA;
+  assign rx_dat_valid          = accept_valid && accept_kind == FLIT_DATA;
 
   always_comb begin
     rx_dat      = '0;
