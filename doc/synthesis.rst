@@ -379,11 +379,11 @@ the same ``report_checks`` at WC.
      - +235.2
      - +10.5
      - 0
-   * - ``sfx_link_rx`` with the arrival-cycle check and the queue forward
-     - 72,174
-     - 9,956
-     - +373.7
-     - +26.4
+   * - ``sfx_link_rx`` with the receive queue forward
+     - 71,988
+     - 10,020
+     - +464.5
+     - +23.7
      - 0
    * - ``sfx_in_tracker``
      - 184,746
@@ -491,19 +491,19 @@ Slack in ps at WC, start point, then end point.
    444.1  ctl.peer_replay_seq[1] -> u_replay.ack_timer[6]
    455.3  tx_rsp_valid -> u_replay.tx.next_seq[6]
 
-``sfx_link_rx`` with the arrival-cycle check and the queue forward (none
-fails; the ten worst)::
+``sfx_link_rx`` with the receive queue forward (none fails; the ten
+worst)::
 
-   373.7  phy_rx_flit[259] -> expected[4]
-   378.0  phy_rx_flit[259] -> expected[6]
-   378.9  phy_rx_flit[259] -> expected[5]
-   403.2  phy_rx_flit[259] -> ctl.replay_send
-   403.2  phy_rx_flit[259] -> replay_pending
-   403.2  phy_rx_flit[259] -> replay_timer[0]
-   406.6  phy_rx_flit[259] -> replay_timer[2]
-   409.6  phy_rx_flit[259] -> replay_timer[3]
-   409.6  phy_rx_flit[259] -> replay_timer[4]
-   409.6  phy_rx_flit[259] -> replay_timer[5]
+   464.5  in_flit[174] -> crc_error (output)
+   525.8  u_rsp_queue.write_ptr[2] -> rx_rsp_valid (output)
+   535.2  u_rsp_queue.write_ptr[2] -> busy (output)
+   558.3  u_req_queue.write_ptr[1] -> rx_req_valid (output)
+   569.2  accept_valid -> rx_snp[31] (output)
+   569.2  accept_valid -> rx_snp[16] (output)
+   569.2  accept_valid -> rx_snp[17] (output)
+   569.2  accept_valid -> rx_snp[18] (output)
+   569.2  accept_valid -> rx_snp[19] (output)
+   569.2  accept_valid -> rx_snp[20] (output)
 
 ``sfx_in_tracker``::
 
@@ -696,9 +696,7 @@ extracted parasitics and propagated clocks.
      - +88.4 ps (``message[257]`` to ``crc[3]``)
 
 The CRC tree meets 600 MHz at the slow corner inside the 667 ps that the port
-budgets leave it. In the transmitter it sits between flops and gets the whole
-period. In the receiver it starts at the PHY input, and the worst path through
-it keeps +373.7 ps of setup slack in the unit run.
+budgets leave it. In the link it sits between flops and gets the whole period.
 
 Read latency
 ------------
@@ -712,10 +710,10 @@ needs a filter allocation. The time runs from the read at R's fabric port
 (``fab_dat_out_valid``). The PHY model takes 12 cycles each way and the home
 agent model 40 cycles.
 
-Both reads now take 128 cycles, down from 133. The test leaves the link idle
+Both reads now take 130 cycles, down from 133. The test leaves the link idle
 for 200 cycles before each read, which is longer than the default
 ``STANDBY_IDLE`` of 64, so every measured read finds the link in standby and
-waits 31 cycles for the PHY model's standby exit of 32 cycles. The other 97
+waits 31 cycles for the PHY model's standby exit of 32 cycles. The other 99
 cycles are the read itself. The budget of 86 cycles assumes an active link.
 
 Stages
@@ -770,7 +768,7 @@ the last row.
      - the request leaves H's link receiver
      -
      - 3
-     - 1
+     - 2
    * - link switch
      - the request is offered to the inbound tracker
      -
@@ -815,7 +813,7 @@ the last row.
      - the beat leaves R's link receiver
      -
      - 2
-     - 1
+     - 2
    * - outbound tracker
      - the beat is offered to the fabric port
      - 3
@@ -830,11 +828,11 @@ the last row.
      -
      - 86
      - 133
-     - 128
+     - 130
 
 A budget stands beside the first stage of its group, and the group runs to
 the next budget. Without the wake the groups take
-5, 15, 4, 41, 25 and 7 cycles against budgets of 4, 16, 3, 42, 18 and 3.
+5, 16, 4, 41, 26 and 7 cycles against budgets of 4, 16, 3, 42, 18 and 3.
 
 The home agent snoops the bridge in the cycle after the proxy request. The
 self-snoop reaches the export snoop engine one cycle after it arrives (three
@@ -851,11 +849,6 @@ These changes shortened the read:
   hand a push that finds them empty, with no read in flight, straight to
   their three-entry output stage. The RAM write and read are skipped, which
   saves two cycles.
-- The link receiver checks the CRC and the sequence number of a flit in its
-  arrival cycle, and its accept register is the first flop behind the PHY
-  input. This saves one cycle in each direction. The CRC error event is
-  registered, and credit returns still reach the transmitter two cycles
-  after the arrival.
 - A receive queue that is empty offers the first header of a flit in the
   cycle it is written and keeps it only when it is not taken, which saves
   one cycle for requests, snoops and responses.
@@ -867,11 +860,19 @@ These changes shortened the read:
   link's wake anyway, so the saving does not show there.
 
 The link units still meet 600 MHz before placement: ``sfx_link_tx`` at
-+235.2 ps and ``sfx_link_rx`` at +373.7 ps of setup slack at WC (see the
-timing table). Their worst paths now start at ports: the offered header
-through the flit choice to ``seq_sent``, and the PHY input through the CRC
-to the expected sequence number. The efficiency tests keep their targets: ``sys/eff_fresh``
-100.00 %, ``sys/eff_evicting`` 85.72 % and ``sys/eff_max_latency`` 99.28 %.
++235.2 ps and ``sfx_link_rx`` at +464.5 ps of setup slack at WC (see the
+timing table). The worst path of the transmitter now runs from an offered
+header through the flit choice to ``seq_sent``. The efficiency tests keep their targets: ``sys/eff_fresh``
+100.00 %, ``sys/eff_evicting`` 85.72 % and ``sys/eff_max_latency`` 97.83 %.
+
+We also tried checking a received flit in its arrival cycle, with the
+receiver's accept register as the first flop behind the PHY input. It saved
+one more cycle in each direction and met timing (``sfx_link_rx`` at
++373.7 ps, the CRC path from ``phy_rx_flit`` to the expected sequence
+number being the worst), but together with the receive queue forward it made
+the ``link_order`` proof of ``make formal`` run ten times as long as before
+(203 s against 20 s on the same machine), close to the proof's 300 s
+limit. It is left out, and the receiver keeps its input register.
 
 The remaining stages above their budget sit in the trackers. The inbound
 tracker takes 7 cycles from the first data beat to the link, because it
