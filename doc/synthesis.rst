@@ -862,8 +862,9 @@ These changes shortened the read:
 The link units still meet 600 MHz before placement: ``sfx_link_tx`` at
 +235.2 ps and ``sfx_link_rx`` at +464.5 ps of setup slack at WC (see the
 timing table). The worst path of the transmitter now runs from an offered
-header through the flit choice to ``seq_sent``. The efficiency tests keep their targets: ``sys/eff_fresh``
-100.00 %, ``sys/eff_evicting`` 85.72 % and ``sys/eff_max_latency`` 97.83 %.
+header through the flit choice to ``seq_sent``. The efficiency tests keep
+their targets: ``sys/eff_fresh`` 100.00 %, ``sys/eff_evicting`` 85.72 % and
+``sys/eff_max_latency`` 97.83 %.
 
 We also tried checking a received flit in its arrival cycle, with the
 receiver's accept register as the first flop behind the PHY input. It saved
