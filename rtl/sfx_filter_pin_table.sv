@@ -39,6 +39,12 @@ module sfx_filter_pin_table
     input logic             release_valid,
     input logic [PIN_W-1:0] release_pin,
 
+    // ENTRY WRITTEN, SEEN BY OTHER PINS OF THE SAME WAY
+    input logic                    update_valid,
+    input logic [       SET_W-1:0] update_set,
+    input logic [FILTER_WAY_W-1:0] update_way,
+    input logic                    update_occupied,  // entry written valid
+
     // MOVE, OR DROP WHEN move_drop IS SET
     input  logic             move_valid,
     input  logic             move_drop,
@@ -101,7 +107,23 @@ module sfx_filter_pin_table
     end
   end
 
-  assign from_occupied   = |(from_select & slot_occupied);
+  // Two pins can hold one valid entry, so a write through one of them must
+  // reach the other, or its later write would count the entry twice.
+  logic [PIN_SLOTS-1:0] update_hit;
+
+  always_comb begin
+    for (int s = 0; s < PIN_SLOTS; s++) begin
+      update_hit[s] = update_valid && slot_valid[s] && slot_set[s] == update_set &&
+          slot_way[s] == update_way;
+    end
+  end
+
+  logic commit_updated;
+
+  assign commit_updated = update_valid && commit_set == update_set && commit_way == update_way;
+
+  assign from_occupied   = |(from_select & update_hit) ? update_occupied :
+      |(from_select & slot_occupied);
   assign move_from_stale = |(from_select & slot_stale);
 
   // ---------------------------------------------------------------------------
@@ -130,8 +152,11 @@ module sfx_filter_pin_table
         slot_set[s]      <= commit_set;
         slot_way[s]      <= commit_way;
         slot_tag[s]      <= commit_tag;
-        slot_occupied[s] <= commit_occupied;
+        slot_occupied[s] <= commit_updated ? update_occupied : commit_occupied;
         slot_stale[s]    <= commit_stale;
+      end
+      if (update_hit[s] && !to_hit[s] && !commit_hit[s]) begin
+        slot_occupied[s] <= update_occupied;
       end
     end
   end
