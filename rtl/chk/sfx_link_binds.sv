@@ -49,6 +49,8 @@ bind sfx_link_tx sfx_link_tx_chk u_tx_chk (
     .send_credit (send_credit),
     .send_new    (send_new),
     .beat1_due   (beat1_due),
+    .enable      (enable),
+    .slot        (slot),
     .dq_count    (u_pack.dq_count),
     .dq_head     (u_pack.dq_head),
     .phy_tx_valid(phy_tx_valid),

@@ -35,6 +35,8 @@ module sfx_link_tx_chk
     input logic                  send_credit,
     input logic                  send_new,
     input logic                  beat1_due,
+    input logic                  enable,       // link up, usable and active
+    input logic                  slot,         // a flit may be chosen this cycle
     input logic [           2:0] dq_count,
     input logic [LINK_DAT_W-1:0] dq_head,
 
@@ -98,9 +100,25 @@ module sfx_link_tx_chk
   a_line_starts_at_beat0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_data |-> dq_count >= 3'd2 && head.beat == 1'b0);
+  // The second flit of a line takes the next flit slot, which is the next
+  // cycle in duo and two cycles later in quad, unless the link stops first.
+  logic beat1_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat1_owed <= 1'b0;
+    end else if (send_data) begin
+      beat1_owed <= 1'b1;
+    end else if (send_beat1 || !enable) begin
+      beat1_owed <= 1'b0;
+    end
+  end
+
   a_beat1_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_data |=> beat1_due && send_beat1 && head.beat == 1'b1);
+      beat1_owed && slot && enable |-> beat1_due && send_beat1 && head.beat == 1'b1);
+  a_beat1_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) send_beat1 |-> beat1_owed);
 
   // OUTPUT
   a_quiet_in_reset :
