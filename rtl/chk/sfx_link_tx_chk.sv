@@ -48,24 +48,27 @@ module sfx_link_tx_chk
   assign head = link_dat_t'(dq_head);
 
   // INPUT HANDSHAKES
+  // Once the link stops (fatal, down or isolated) the senders drain their
+  // entries and may withdraw a stalled message, so a hold is checked only
+  // while the link stays enabled.
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_req_valid && !tx_req_ready |=> tx_req_valid && $stable(
+      tx_req_valid && !tx_req_ready && enable |=> !enable || tx_req_valid && $stable(
       tx_req
   ));
   a_snp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_snp_valid && !tx_snp_ready |=> tx_snp_valid && $stable(
+      tx_snp_valid && !tx_snp_ready && enable |=> !enable || tx_snp_valid && $stable(
       tx_snp
   ));
   a_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_rsp_valid && !tx_rsp_ready |=> tx_rsp_valid && $stable(
+      tx_rsp_valid && !tx_rsp_ready && enable |=> !enable || tx_rsp_valid && $stable(
       tx_rsp
   ));
   a_dat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_dat_valid && !tx_dat_ready |=> tx_dat_valid && $stable(
+      tx_dat_valid && !tx_dat_ready && enable |=> !enable || tx_dat_valid && $stable(
       tx_dat
   ));
 
