@@ -258,10 +258,13 @@ module sfx_fabric_port
   // beat is dropped and logged.
   assign dat_head_space = tag_space_e'(dat_head.tag[TAG_W-1-:2]);
   assign dat_head_wb = dat_head.op == FDAT_WB_DATA || dat_head.op == FDAT_WB_CANCEL;
-  assign dat_drop = dat_valid && !dat_head_wb && dat_head_space == TAG_EVICT;
+  // While isolated such a beat is home data that matches no entry, which the
+  // inbound tracker sinks and acknowledges.
+  assign dat_drop = dat_valid && !dat_head_wb && dat_head_space == TAG_EVICT && !cfg.isolated;
   assign ot_dat.valid = dat_valid && (dat_head_wb || dat_head_space == TAG_OUT);
   assign it_dat.valid   = dat_valid && !dat_head_wb &&
-      (dat_head_space == TAG_IN || dat_head_space == TAG_SNP);
+      (dat_head_space == TAG_IN || dat_head_space == TAG_SNP ||
+       (dat_head_space == TAG_EVICT && cfg.isolated));
   assign ot_dat.data = dat_head;
   assign it_dat.data = dat_head;
   assign dat_ready = dat_drop || (ot_dat.valid && ot_dat.ready) || (it_dat.valid && it_dat.ready);
