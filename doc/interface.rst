@@ -1339,6 +1339,25 @@ drained:
 
 Only a reset clears the state.
 
+A fatal link error ends coherence across that link, with the socket at its far
+end (the lost socket). From the error on, the copies that the lost socket holds
+of lines homed here, and the copies held here of lines homed on the lost socket,
+are stale, and the bridge makes no promise about their values or states. The
+home bridge treats the lost socket as holding nothing. An export snoop or an
+eviction that starts after the error leaves the lost socket out, so a local
+request completes normally and can be granted E or M while the lost socket still
+holds the line in S. Software must treat ERR_LINK_DOWN and ERR_REPLAY_LIMIT as
+fatal to those lines.
+
+Everything else stays coherent:
+
+* every request completes, with an error only where the list above gives one;
+* a line that was never shared with the lost socket keeps its last written
+  value;
+* a line homed here that the lost socket held is coherent again from its next
+  write by a local agent. Until that write, a local read can return the value in
+  memory, which misses a store the lost socket made.
+
 Errors
 ------
 
