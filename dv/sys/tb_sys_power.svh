@@ -686,6 +686,48 @@ task automatic test_reset_bridge_alone(input int cycles);
 endtask
 
 // LINK DOWN
+// A fatal link error ends coherence across the link (interface specification,
+// section Fatal link error and drain). From the fall on, every socket is
+// checked by a reference model of its own that starts from the shared one and
+// sees only its own caches and home agent. Copies on the far side of the lost
+// link are then never holders of a local line, and local stores never reach
+// them.
+tb_ref_model socket_model[SOCKETS];
+bit held_by_lost[SOCKETS][line_addr_t];  // lines homed on the socket that the other socket held at the fall
+
+function automatic void split_reference_model();
+  socket_t home;
+  for (int s = 0; s < SOCKETS; s++) begin
+    socket_model[s] = new();
+    held_by_lost[s].delete();
+    foreach (ref_model.value[line]) socket_model[s].value[line] = ref_model.value[line];
+  end
+  foreach (ref_model.holder[line]) begin
+    void'(tb_decode(line, home));
+    foreach (ref_model.holder[line][who]) begin
+      socket_model[who / REQUESTERS].holder[line][who] = ref_model.holder[line][who];
+      if (who / REQUESTERS != int'(home)) held_by_lost[int'(home)][line] = 1;
+    end
+  end
+  for (int s = 0; s < SOCKETS; s++) begin
+    fabric[s].ref_model = socket_model[s];
+    fabric[s].home.ref_model = socket_model[s];
+    for (int a = 0; a < REQUESTERS; a++) agent(s, a).ref_model = socket_model[s];
+  end
+endfunction
+
+function automatic void join_reference_model();
+  for (int s = 0; s < SOCKETS; s++) begin
+    fabric[s].ref_model = ref_model;
+    fabric[s].home.ref_model = ref_model;
+    for (int a = 0; a < REQUESTERS; a++) agent(s, a).ref_model = ref_model;
+  end
+endfunction
+
+function automatic line_addr_t private_line(int home, int k);
+  return home_line(home, 4000 + k);
+endfunction
+
 task automatic test_link_down_drain(input int cycles);
   logic [31:0] status;
   logic [31:0] errors;
@@ -695,7 +737,15 @@ task automatic test_link_down_drain(input int cycles);
   longint errors_after;
   longint open;
   longint start;
+  longint reads_before[SOCKETS];
+  line_addr_t picked[SOCKETS][$];
+  int stale_writes;
+  int memory_checked;
+
+  // Agents 0 to 7 also load and store lines that the other socket never reads.
   split_traffic(300, -1);
+  for (int s = 0; s < SOCKETS; s++)
+    for (int a = 0; a < 8; a++) for (int k = 0; k < 8; k++) agent(s, a).pool.push_back(private_line(s, k));
   repeat (cycles) @(posedge clk);
   for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h040, 32'h1FE);
   tb_cfg::errors_allowed = 1;
@@ -705,6 +755,8 @@ task automatic test_link_down_drain(input int cycles);
   u_phy01.down = 1;
   u_phy10.down = 1;
   stop_traffic();
+  split_reference_model();
+  $display("[%0d] link_down_drain: link 0 down", tb_cfg::now);
   @(negedge clk);
 
   // A flit may still leave in the cycle in which the fall is seen.
@@ -748,12 +800,73 @@ task automatic test_link_down_drain(input int cycles);
   end
   for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
 
+  // Local requests must now complete without an error, also for lines that
+  // the lost socket still holds. Its agents only ever loaded lines homed
+  // across the link, so no written value was lost with it, and the value
+  // checks stay on for those lines before their next local write.
+  tb_cfg::errors_allowed = 0;
+  tb_cfg::poison_allowed = 0;
+  for (int s = 0; s < SOCKETS; s++) reads_before[s] = socket_model[s].reads_checked;
+
+  // Lines that the lost socket held at the fall are stored by one local
+  // agent and then loaded by another. The lost socket may still hold them.
+  stale_writes = 0;
+  for (int s = 0; s < SOCKETS; s++)
+    foreach (held_by_lost[s][line])
+      if (picked[s].size() < 4) picked[s].push_back(line);
+  for (int s = 0; s < SOCKETS; s++)
+    foreach (picked[s][k]) begin
+      script(s, k, 1, picked[s][k]);
+      for (int a = 0; a < REQUESTERS; a++)
+        if (agent(1 - s, a).state_of(picked[s][k]) != ST_I) begin
+          stale_writes++;
+          break;
+        end
+    end
+  $display("[%0d] link_down_drain: %0d and %0d local stores to lines the lost socket held, %0d of them still held there",
+           tb_cfg::now, picked[0].size(), picked[1].size(), stale_writes);
+  if (picked[0].size() + picked[1].size() == 0) tb_error("link_down_drain: the lost socket held no line at the fall");
+  run_script("local stores to lines the lost socket held");
+  for (int s = 0; s < SOCKETS; s++) foreach (picked[s][k]) script(s, 4 + k, 0, picked[s][k]);
+  run_script("local loads after the stores");
+
+  // local traffic over the shared and the private lines
+  $display("[%0d] link_down_drain: local traffic", tb_cfg::now);
+  for (int s = 0; s < SOCKETS; s++) begin
+    line_addr_t pool[$];
+    for (int k = 0; k < 24; k++) pool.push_back(shared_line(s, k));
+    for (int k = 0; k < 8; k++) pool.push_back(private_line(s, k));
+    random_traffic(s, 0, REQUESTERS, pool, 100, 300, 30);
+  end
+  wait_idle(tb_cfg::drain_limit, "local traffic after link down");
+  repeat (400) @(posedge clk);
+
+  // Memory must hold the last written value of every clean line, except a
+  // line that the lost socket held and that no local agent wrote since.
+  memory_checked = 0;
+  for (int s = 0; s < SOCKETS; s++)
+    foreach (socket_model[s].value[line]) begin
+      if (!homed_here(s, line) || socket_model[s].dirty_somewhere(line)) continue;
+      if (held_by_lost[s].exists(line) && ref_model.value.exists(line) &&
+          socket_model[s].value[line] === ref_model.value[line])
+        continue;
+      memory_checked++;
+      if (fabric[s].home.read_memory(line) !== socket_model[s].value[line])
+        tb_error($sformatf("line %h: memory at socket %0d differs from the last written value after link down", line, s));
+    end
+  $display("link_down_drain: %0d and %0d reads checked after link down, %0d lines checked in memory",
+           socket_model[0].reads_checked - reads_before[0], socket_model[1].reads_checked - reads_before[1],
+           memory_checked);
+  for (int s = 0; s < SOCKETS; s++)
+    if (socket_model[s].reads_checked == reads_before[s])
+      tb_error($sformatf("link_down_drain: no read checked at socket %0d after link down", s));
+  for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
+
   // recovery
   u_phy01.down = 0;
   u_phy10.down = 0;
   for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 0;
-  tb_cfg::errors_allowed = 0;
-  tb_cfg::poison_allowed = 0;
+  join_reference_model();
   do_reset(1, 20);
   bring_up();
   split_traffic(300, -1);
