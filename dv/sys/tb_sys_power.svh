@@ -728,6 +728,10 @@ function automatic line_addr_t private_line(int home, int k);
   return home_line(home, 4000 + k);
 endfunction
 
+function automatic line_addr_t kept_line(int home, int k);
+  return shared_line(home, 24 + k);
+endfunction
+
 task automatic test_link_down_drain(input int cycles);
   logic [31:0] status;
   logic [31:0] errors;
@@ -743,9 +747,15 @@ task automatic test_link_down_drain(input int cycles);
   int memory_checked;
 
   // Agents 0 to 7 also load and store lines that the other socket never reads.
+  // Agent 15 only loads four lines of the other socket that no other agent
+  // uses, so the lost socket still holds them at the fall.
   split_traffic(300, -1);
-  for (int s = 0; s < SOCKETS; s++)
+  for (int s = 0; s < SOCKETS; s++) begin
     for (int a = 0; a < 8; a++) for (int k = 0; k < 8; k++) agent(s, a).pool.push_back(private_line(s, k));
+    agent(s, 15).budget = 0;
+    agent(s, 15).issue_pm = 0;
+    for (int k = 0; k < 4; k++) script(s, 15, 0, kept_line(1 - s, k));
+  end
   repeat (cycles) @(posedge clk);
   for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h040, 32'h1FE);
   tb_cfg::errors_allowed = 1;
@@ -811,9 +821,11 @@ task automatic test_link_down_drain(input int cycles);
   // Lines that the lost socket held at the fall are stored by one local
   // agent and then loaded by another. The lost socket may still hold them.
   stale_writes = 0;
-  for (int s = 0; s < SOCKETS; s++)
+  for (int s = 0; s < SOCKETS; s++) begin
+    for (int k = 0; k < 4; k++) if (held_by_lost[s].exists(kept_line(s, k))) picked[s].push_back(kept_line(s, k));
     foreach (held_by_lost[s][line])
-      if (picked[s].size() < 4) picked[s].push_back(line);
+      if (picked[s].size() < 8 && !(line inside {picked[s]})) picked[s].push_back(line);
+  end
   for (int s = 0; s < SOCKETS; s++)
     foreach (picked[s][k]) begin
       script(s, k, 1, picked[s][k]);
@@ -827,7 +839,7 @@ task automatic test_link_down_drain(input int cycles);
            tb_cfg::now, picked[0].size(), picked[1].size(), stale_writes);
   if (picked[0].size() + picked[1].size() == 0) tb_error("link_down_drain: the lost socket held no line at the fall");
   run_script("local stores to lines the lost socket held");
-  for (int s = 0; s < SOCKETS; s++) foreach (picked[s][k]) script(s, 4 + k, 0, picked[s][k]);
+  for (int s = 0; s < SOCKETS; s++) foreach (picked[s][k]) script(s, 8 + k, 0, picked[s][k]);
   run_script("local loads after the stores");
 
   // local traffic over the shared and the private lines
