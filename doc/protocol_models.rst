@@ -195,6 +195,22 @@ all that two links can hold, and a third entry would never be taken.
      - 2
      - Upgrade, home-socket requests, writebacks and silent evictions in the
        requesting sockets
+   * - quad-2addr-evict
+     - 2
+     - 2
+     - 0 / 1
+     - 1
+     - 2
+     - Upgrade, home-socket requests, writebacks in the requesting sockets, an
+       agent that holds both lines
+   * - quad-2addr-wb
+     - 2
+     - 2
+     - 0 / 1
+     - 1
+     - 2
+     - RdShared, Upgrade, home-socket requests, stores in the requesting
+       sockets, an agent that holds both lines
    * - duo-evsnoop
      - 1
      - 2
@@ -212,31 +228,56 @@ all that two links can hold, and a third entry would never be taken.
      - RdShared, Upgrade, writebacks of both sockets, silent evictions in the
        requesting socket
 
-The quad-2addr cut leaves out every remote writeback and silent eviction, so a
-line leaves a requesting socket only through a snoop or a back-invalidation, and
-dirty data returns home only in snoop responses and eviction writebacks. That
-configuration therefore never reaches:
+No quad configuration with two lines fits the limit with remote writebacks and
+silent evictions together, so they are split over three configurations:
 
-- the link writeback, its owner check and the WB_PULL exchange;
-- a remote snoop that crosses a writeback, or an eviction that meets one;
-- a filter entry that records a socket which has already dropped its clean
-  copy, and so a snoop or back-invalidation of a socket that no longer holds
-  the line.
+- quad-2addr has every read but no remote writeback or silent eviction. A line
+  leaves a requesting socket only through a snoop or a back-invalidation, and
+  dirty data returns home only in snoop responses and eviction writebacks.
+- quad-2addr-evict adds silent evictions and leaves out remote writebacks.
+  Every requesting agent caches one line at a time (``ONE_LINE``). It issues a
+  read only while its other line is invalid or being written back, so it
+  changes lines by a silent eviction or after a snoop took its copy.
+- quad-2addr-wb adds remote writebacks and leaves out RdShared
+  (``SHARED_READS``) and stores in the requesting sockets (``REMOTE_STORES``),
+  with one line per agent as above. Every remote copy is then in M, so there is
+  no silent eviction, no SnpShared and no O copy. With no store anywhere (the
+  home socket has no agent), every copy holds the last written value by
+  construction, and the value check cannot fail in this configuration. It
+  checks the message flow, the filter, the owner invariants and the drain.
 
-Remote writebacks and silent evictions are checked with two lines in duo-2addr
-and with two requesting sockets in quad-1addr. Smaller cuts were tried first, in
-runs of the model outside ``make model``. With every stimulus of quad-1addr, and
-before the change for ``model_self_snoop_own_eviction``, quad-2addr explored 3.2
-million states in 300 s with 390 thousand still queued. With writebacks left out
-but silent evictions kept, and with the change, it explored 4.5 million with 300
-thousand queued. Neither run hit a violation in the part it explored.
+Between them the quad configurations with two lines never reach:
+
+- a writeback together with a silent eviction, a shared copy or an O copy, and
+  so the writeback of an O line and a SnpShared that crosses a writeback;
+- a writeback whose data differs from memory, so a stale writeback that wins
+  over newer data would not be caught;
+- an agent that holds one line while it reads the other, together with a
+  writeback or a silent eviction.
+
+These are checked with one requesting socket in duo-2addr and with one line in
+quad-1addr. Larger cuts were tried first, in runs of the model outside
+``make model`` on the same machine at a load of 20 to 28. None hit a violation
+in the part it explored:
+
+- writebacks and silent evictions with every read, 4.1 million states in 300 s,
+  unfinished;
+- writebacks alone, more than 2 million states in 300 s, unfinished;
+- writebacks and silent evictions with one line per agent, 4.0 million states
+  in 529 s, stopped unfinished;
+- the same without RdOwn, 3.7 million states in 563 s, stopped unfinished;
+- writebacks with one line per agent, RdOwn only and stores kept, 3.3 million
+  states in 336 s, stopped unfinished.
+
+Writebacks with one line per agent, no RdOwn and no silent evictions are not a
+usable cut, because an agent in S can then never leave it and rumur reports the
+idle state as stuck.
 
 Results of ``make model`` (``dv/model/run.sh``) on the 8-core team machine,
-shared with other jobs at a load of about 18 (states explored, wall time of the
-verifier alone, without rumur and the C compile). In that run quad-2addr hit
-the 300 s limit after about 2 million states, so it was run again alone with
-``run.sh quad-2addr`` and the same settings, and that second run is the one
-listed:
+shared with other jobs at a load of 12 to 28 (states explored, wall time of the
+verifier alone, without rumur and the C compile). Every configuration of the
+script was run, as ``run.sh quad`` at the same time as ``run.sh duo`` followed by
+``run.sh bound`` (the pipeline configurations):
 
 .. list-table:: Results
    :header-rows: 1
@@ -249,32 +290,42 @@ listed:
    * - protocol
      - duo-1addr
      - 423968
-     - 8.9
+     - 18.2
      - pass
    * - protocol
      - duo-2addr
      - 105004
-     - 10.9
+     - 1.8
      - pass
    * - protocol
      - quad-1addr
      - 66842
-     - 4.0
+     - 7.5
      - pass
    * - protocol
      - quad-2addr
      - 2518586
-     - 168.7
+     - 174.4
+     - pass
+   * - protocol
+     - quad-2addr-evict
+     - 1875625
+     - 110.9
+     - pass
+   * - protocol
+     - quad-2addr-wb
+     - 1172693
+     - 58.7
      - pass
    * - protocol
      - duo-evsnoop
      - 742417
-     - 56.3
+     - 21.7
      - pass, foreign snoop meets an eviction holding data
    * - protocol
      - duo-dr7
      - 712579
-     - 60.8
+     - 33.0
      - pass, DR-7 case and foreign snoop meeting an eviction reached
    * - pipeline
      - inbound
@@ -288,7 +339,7 @@ listed:
      - pass
    * - pipeline
      - inbound, memo as written
-     - 144
+     - 139
      - 0.0
      - counterexample reproduced (expected)
 

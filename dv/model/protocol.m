@@ -14,10 +14,12 @@ const
   EVICT_ENTRIES: 1;
   RSNP_ENTRIES: 1;   -- remote snoop entries per requesting bridge
   SHARED_READS: true;      -- agents may issue RdShared
+  REMOTE_STORES: true;     -- requesting sockets' agents may store
   UPGRADES: true;          -- agents in S may issue Upgrade
   WRITEBACKS: true;        -- requesting sockets' agents may write back
   SILENT_EVICTS: true;     -- requesting sockets' agents may drop clean lines
   HOME_WRITEBACKS: true;   -- the home socket's agent may write back
+  ONE_LINE: false;         -- requesting sockets' agents cache one line at a time
   COVER_EVICT_SNOOP: false;  -- must reach a foreign snoop that meets an eviction
   COVER_DR7: false;          -- must reach the design review's DR-7 case
   CHAN_DEPTH: 4;
@@ -658,11 +660,23 @@ begin
   x.wbgo := false;
 end;
 
+-- With ONE_LINE, a read waits until every other line of the agent is invalid or
+-- being written back, so the agent changes lines only after an eviction or a snoop
+-- took its copy. An agent left in S then needs a silent eviction, or rumur reports
+-- it as stuck.
+function room(s: Remote; c: Cid; a: Line): boolean;
+begin
+  return !ONE_LINE
+       | forall b: Line do
+           b = a | (cache[s][c][b].st = C_I & cache[s][c][b].pend = P_NONE) | cache[s][c][b].pend = P_WB
+         end;
+end;
+
 ruleset s: Remote; c: Cid; a: Line do
   alias x: cache[s][c][a] do
 
   rule "store"
-    !draining & x.pend = P_NONE & (x.st = C_M | x.st = C_E)
+    REMOTE_STORES & !draining & x.pend = P_NONE & (x.st = C_M | x.st = C_E)
   ==>
   begin
     store(x, a);
@@ -676,14 +690,14 @@ ruleset s: Remote; c: Cid; a: Line do
   end;
 
   rule "RdShared"
-    SHARED_READS & !draining & x.pend = P_NONE & x.st = C_I
+    SHARED_READS & !draining & x.pend = P_NONE & x.st = C_I & room(s, c, a)
   ==>
   begin
     x.pend := P_RDS;
   end;
 
   rule "RdOwn"
-    !draining & x.pend = P_NONE & x.st = C_I
+    !draining & x.pend = P_NONE & x.st = C_I & room(s, c, a)
   ==>
   begin
     x.pend := P_RDO;
