@@ -273,11 +273,10 @@ Writebacks with one line per agent, no RdOwn and no silent evictions are not a
 usable cut, because an agent in S can then never leave it and rumur reports the
 idle state as stuck.
 
-Results of ``make model`` (``dv/model/run.sh``) on the 8-core team machine,
-shared with other jobs at a load of 12 to 28 (states explored, wall time of the
-verifier alone, without rumur and the C compile). Every configuration of the
-script was run, as ``run.sh quad`` at the same time as ``run.sh duo`` followed by
-``run.sh bound`` (the pipeline configurations):
+Results of one ``make model`` run (``dv/model/run.sh``) on the 8-core team
+machine, shared with other jobs at a load of about 14 (states explored, wall
+time of the verifier alone, without rumur and the C compile). It exited with
+status 0:
 
 .. list-table:: Results
    :header-rows: 1
@@ -290,7 +289,7 @@ script was run, as ``run.sh quad`` at the same time as ``run.sh duo`` followed b
    * - protocol
      - duo-1addr
      - 423968
-     - 18.2
+     - 4.9
      - pass
    * - protocol
      - duo-2addr
@@ -300,32 +299,32 @@ script was run, as ``run.sh quad`` at the same time as ``run.sh duo`` followed b
    * - protocol
      - quad-1addr
      - 66842
-     - 7.5
+     - 1.9
      - pass
    * - protocol
      - quad-2addr
      - 2518586
-     - 174.4
+     - 107.5
      - pass
    * - protocol
      - quad-2addr-evict
      - 1875625
-     - 110.9
+     - 100.9
      - pass
    * - protocol
      - quad-2addr-wb
      - 1172693
-     - 58.7
+     - 52.3
      - pass
    * - protocol
      - duo-evsnoop
      - 742417
-     - 21.7
+     - 12.0
      - pass, foreign snoop meets an eviction holding data
    * - protocol
      - duo-dr7
      - 712579
-     - 33.0
+     - 20.0
      - pass, DR-7 case and foreign snoop meeting an eviction reached
    * - pipeline
      - inbound
