@@ -566,11 +566,13 @@ module sfx_export_snoop
       rsp_new.state   = CX_RETRY;
       rsp_new.backoff = '1;
     end else begin
-      rsp_new.left = rsp_holders;
+      // A socket behind a lost link counts as holding nothing, so a lookup
+      // after the loss neither snoops it nor keeps it in the entry.
+      rsp_new.left = rsp_holders & ~remote_down;
       if (rsp_old.op == FSNP_INV) begin
-        rsp_new.send_mask = rsp_holders;
+        rsp_new.send_mask = rsp_holders & ~remote_down;
       end else if (filter.rsp_hit && filter.rsp_entry.owner_valid) begin
-        rsp_new.send_mask = presence_t'(1) << filter.rsp_entry.owner;
+        rsp_new.send_mask = (presence_t'(1) << filter.rsp_entry.owner) & ~remote_down;
       end else begin
         rsp_new.send_mask = '0;
       end
