@@ -1198,59 +1198,48 @@ Only the shipped sizes are tested.
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~
 
-The figures below describe the first full-size run. They come from the
-flow's ``synth`` target with ``syn/config.mk``, the step that ``make synth``
-runs first. The file list was
-``rtl/sfx_duo.f`` with ``rtl/sfx_in_req_entries.sv`` added, because the list
-did not yet name that file.
+``make synth`` has completed for the full-size duo build. The first complete
+run was made on commit 1287ff6, before the unit changes described above,
+with ``NUM_CORES=2`` on a machine shared with simulation jobs. Synthesis took
+69 minutes (70.7 minutes of CPU time, 2.6 GB peak) and the timing step
+under a minute.
 
 .. list-table::
    :header-rows: 1
    :widths: 45 55
 
    * - item
-     - result
-   * - elaboration with slang (``SYNTHESIS`` defined)
-     - passed, no errors
+     - result (commit 1287ff6)
+   * - cells, area
+     - 519,917 cells, 71,666.6 um\ :sup:`2` (24,579.0 um\ :sup:`2` sequential)
+   * - macros
+     - 16 x fakeregfile_128x64, 5 x fakeregfile_64x64
    * - arrays in flops above 4,096 bits
-     - one: ``u_bridge.u_export_snoop.ctx_q``, 128 x 129 = 16,512 bits
-       (``rtl/sfx_export_snoop.sv``, line 78)
-   * - generic gates handed to ABC for mapping
-     - 591,314
-   * - ABC mapping
-     - not finished after 40 minutes, run stopped
-   * - Yosys time and memory up to the stop
-     - 81 minutes on one core, 2.6 GB peak
-   * - cell count, area, macro list, timing
-     - not measured (the netlist was not written)
+     - ``u_in_tracker.u_ack_table.entry_q``, 64 x 85
+   * - worst setup slack at WC, data pins
+     - -1,069.1 ps, 15,397 failing endpoints
+   * - worst hold slack at BC, data pins
+     - -1.9 ps, 94 failing endpoints
 
-With the flow's default limit of 4,096 bits the run stops at its memory check
-on ``ctx_q``. The array holds the state of every export snoop context, and
-every context reads its own entry each cycle, so it cannot move into a RAM
-macro. ``SYNTH_MEMORY_MAX_BITS`` is raised to exactly its size so that any
-other large array still stops the run.
+The macro list of that run is wrong, and its figures must not be read as the
+size of the bridge. ``make elab`` finds 16 x fakeram7_2048x39 for the filter,
+but the netlist has none. In that commit the filter's arbiter and response
+stage both took the server modport of the client interfaces, and the slang
+frontend of the flow gave each of them every output of the modport, so the
+client outputs had two drivers. A unit run of the filter showed them resolved
+to zero, which leaves the RAM outputs unused, and that is the likely reason
+why synthesis removed the macros. Only the filter's top module drives those
+ports now. ``make elab`` flattens before its checks and did not see the
+double driver.
 
-The 591,314 generic gates are about four times the 150,000 cells that the
-architecture expects for duo. They are AND, OR, XOR and multiplexer primitives
-before mapping, and mapping to ASAP7 cells will merge some of them, but the
-gap is large enough that the size of each unit must be found before a full
-duo synthesis can finish in a normal run. The ABC input netlist names no
-instances, so this run cannot tell which unit holds the gates.
-
-A second full-size run, ``make synth`` on commit 2bab3f4 with
-``SYNTH_HIERARCHICAL=1`` (``SYNTH_MINIMUM_KEEP_SIZE=1000``) and
-``NUM_CORES=2``, keeps the modules and maps each one with ABC on its own.
-After 2 hours 33 minutes it was still in ABC mapping, with no netlist, so it
-gives no cell count, area, macro list or timing. ABC had mapped the first
-eight modules in name order (the address decoders, ``sfx_cfg``,
-``sfx_cfg_err_log``, the ``sfx_duo`` top level, ``sfx_export_evict`` and
-``sfx_export_search``) and had been mapping ``sfx_export_snoop`` for 2 hours
-11 minutes (1 hour 30 minutes of CPU time). The flow's log prints no gate counts
-in this mode. The ABC input file of ``sfx_export_snoop`` holds 204,685 gates.
-
-That run uses the timing script from before the fix, so its timing step will
-stop on the missing helper procedures unless it is run again with the script
-of ``syn/run_synth.sh``.
+The worst setup paths of that run start at the ``socket_id`` strap (-1,069 ps
+into the power manager's group count, -962 ps into the outbound tracker's
+link header), at the inbound tracker's remote snoop search pointer through
+the outbound tracker's CAM into its entries (-817 ps), and at
+``fab_req_in`` into the request queues (-515 ps). The strap is now sampled
+into a flop in the configuration block. The hold failures run from the link
+receiver's payload flops straight into the export snoop data buffer macro
+(-1.9 ps), which hold repair after placement fixes.
 
 Unit layout
 ~~~~~~~~~~~
@@ -1470,8 +1459,6 @@ where 3 remain in its budget, and inbound allocation with the proxy request
 Not yet run
 -----------
 
-- A full duo synthesis to a netlist, so there is no cell count, area, macro
-  list or timing for ``sfx_duo``, and no list of paths that miss 600 MHz.
 - The ``sfx_out_alloc`` layout, which is set up in
   ``syn/config_sfx_out_alloc.mk`` and is the second unit of ``make pnr``.
 - Layout of every unit with interface ports. The unit tops of

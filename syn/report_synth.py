@@ -169,7 +169,8 @@ def parse_failing(lines):
         match = SUMMARY_ROW.match(line)
         if match:
             slack = float(match.group(5))
-            if slack >= 0:
+            # one decimal is printed, so a slack just below zero reads 0.0
+            if slack > 0:
                 raise ReportError(f"{where}: listed as failing with slack {slack}")
             rows.append({"start": match.group(1), "end": match.group(3), "slack": slack})
             continue
@@ -235,7 +236,7 @@ def parse_timing(path):
         worst = parse_worst(sections[f"{check} {scene} worst"])
         failing = parse_failing(sections[f"{check} {scene} failing"])
         paths = parse_paths(sections[f"{check} {scene} paths"])
-        if worst is not None and (worst < 0) != bool(failing):
+        if worst is not None and worst != 0 and (worst < 0) != bool(failing):
             raise ReportError(f"{path}: {check} {scene} worst slack {worst} disagrees with the failing list")
         timing["checks"][(check, scene)] = {"worst": worst, "failing": failing, "paths": paths}
     timing["setup"] = parse_setup(sections["setup"])
