@@ -493,6 +493,13 @@ task automatic test_lat_read();
     tb_error($sformatf("lat_read: a read took longer than the completion bound of %0d cycles", tb_cfg::request_bound));
 endtask
 
+// The same reads with the link kept active (CTRL.pm_enable cleared on both
+// sockets), so no read waits for a PHY exit.
+task automatic test_lat_read_active();
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h014, 32'h0);
+  test_lat_read();
+endtask
+
 // WRITE-HEAVY TRAFFIC
 // Small caches and mostly stores, so most misses evict a dirty line and the
 // writebacks cross snoops of the same lines from both sockets.
@@ -557,7 +564,7 @@ initial begin
   // bound. Tests whose requesters never share a line use N_R = 1 and N_H = 0.
   if (tb_phy_cfg::error_ppm != 0) tb_cfg::request_bound = 38764680;
   else if (tb_phy_cfg::latency > 12) tb_cfg::request_bound = 3728680;
-  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16", "lat_read"}) tb_cfg::request_bound = 24964;
+  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16", "lat_read", "lat_read_active"}) tb_cfg::request_bound = 24964;
   // The bound checkers are switched off only to measure a figure past an
   // RTL assertion, and such a run never passes.
   if ($test$plusargs("rtl_asserts_off")) begin
@@ -615,6 +622,7 @@ end
 `SYS_TEST("eff_evicting", begin saturating_reads(1, -1); measure_efficiency(test_name, 1); end)
 `SYS_TEST("skew_16", test_skew(100))
 `SYS_TEST("lat_read", test_lat_read())
+`SYS_TEST("lat_read_active", test_lat_read_active())
 `SYS_TEST("model_compack_before_move", test_model_compack_before_move())
 `SYS_TEST("model_snoop_misses_queued_wb", test_model_snoop_misses_queued_wb())
 `SYS_TEST("model_xsnp_write_after_answer", test_model_xsnp_write_after_answer())
