@@ -111,7 +111,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        and 32 remote snoop entries, and the budgets count one
        back-invalidation per read.
      - ``sys/eff_evicting``
-     - fails: ``sys/eff_evicting`` at 84.62 % (listed)
+     - pass: ``sys/eff_evicting`` at 85.72 %
    * - DR-10
      - A REQ credit was held until the requester's CompAck came back, so 62 of
        64 credits were busy at full rate and a longer PHY latency throttled the
@@ -121,7 +121,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        and a CompAck table holds the rest of the transaction (32 entries,
        40 since RR-8).
      - ``sys/eff_max_latency``
-     - fails: ``sys/eff_max_latency`` at 78.83 % (listed)
+     - pass: ``sys/eff_max_latency`` at 97.83 %
    * - DR-11
      - Counting header slots as payload let any busy link reach the 85 %
        efficiency target, while real data slots gave 75 %.
@@ -190,7 +190,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - major
      - A trailer returns up to 7 credits of one VC in every sequenced flit.
      - ``sys/eff_evicting``
-     - pass on the link pair: ``link/eff_bi``; fails: ``sys/eff_evicting`` at 84.62 % (listed)
+     - pass: ``link/eff_bi``, ``sys/eff_evicting`` at 85.72 %
    * - RR-1
      - A self-snoop looked the filter up only when an eviction entry was free,
        so 32 evictions waiting for WbGo of lines held by proxy reads could
@@ -232,12 +232,13 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - Error ports carried one event per cycle, so a second error in the same
        cycle was lost.
      - major
-     - Each error port of each unit has its own slot in the configuration
-       block. The sticky bits and counts take every event, the first-error log
-       keeps one.
-     - ``cfg/simultaneous_errors``
-     - pass; units that can raise two events on one port in a cycle still lose
-       the second (listed)
+     - Every error condition of every unit has its own element of the unit's
+       error port (fabric port 2, outbound tracker 5, inbound tracker 6,
+       export snoop engine 5, filter 3, each link 3). The sticky bits and
+       counts take every event of a cycle, the first-error log keeps one.
+     - ``cfg/simultaneous_errors``, ``cfg/one_source_errors``,
+       ``cfg/count_saturation``
+     - pass
    * - RR-6
      - The fabric ingress FIFO counted the read in flight but not the pop of
        the same cycle, so it passed two beats in three cycles and the home
@@ -245,16 +246,17 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - major
      - The FIFO's output stage has three slots.
      - ``sys/eff_fresh``, ``sys/eff_evicting``, ``sys/eff_max_latency``
-     - pass: ``sys/eff_fresh``; fails: ``sys/eff_evicting``,
-       ``sys/eff_max_latency`` (listed)
+     - pass
    * - RR-7
      - The unloaded cross-socket read takes 133 cycles at a 12-cycle PHY and a
        40-cycle home agent, against the budget of about 96.
      - major
-     - Not fixed. One cycle was taken out of the fabric port's request
-       decode, and the rest of the path is not yet traced.
+     - Partly fixed. The path is traced stage by stage in the synthesis
+       notes (Read latency). Empty fabric FIFOs and link queues pass a message
+       straight through. The measured read starts with the link in standby,
+       which costs a 31-cycle PHY exit, and takes 99 cycles without it.
      - ``sys/lat_read``
-     - 133 cycles for a filter hit and for an allocation (listed)
+     - 130 cycles for a filter hit and for an allocation (listed)
    * - RR-8
      - At the largest PHY latency a CompAck table entry lives about 81 cycles
        (4 to read the data out, 30 to R, 12 at R, 30 back, 5 to write and
@@ -272,4 +274,37 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - Pin moves have their own channel beside each client's request channel,
        and the filter takes one move and one array access per cycle.
      - ``sys/eff_fresh``, ``sys/eff_evicting``
-     - see ``sys/eff_evicting``
+     - pass
+   * - RR-10
+     - Two pins can hold one valid filter entry (a writeback check and a
+       foreign snoop). Both wrote it invalid, so the way's valid count went
+       below zero.
+     - major
+     - A filter write updates the remembered occupancy of every other pin of
+       the same set and way.
+     - ``sys/random_writeback``
+     - pass
+   * - RR-11
+     - The filter's client interfaces had two drivers, which Yosys resolved to
+       zero in synthesis, so the full synthesis dropped the 16 filter macros.
+     - critical
+     - Only the filter drives the client interfaces.
+     - ``make synth`` macro list
+     - 16 x fakeram7_2048x39 in the second full run (see the synthesis notes)
+   * - RR-12
+     - In quad a response or data message was lost when two links delivered
+       to one unit in the same cycle.
+     - critical
+     - Each unit takes RSP and DAT from the links in rotating order, and a
+       waiting message stays in its link's hold queue, whose credit returns
+       only when the unit takes it.
+     - ``link_switch/*``, ``link_rx_hold/*``, ``quad/two_links_same_cycle``
+     - pass on the unit benches; the quad test is listed
+   * - RR-13
+     - While isolated, unmatched home data arriving with the inbound sink
+       queue full, or tagged for an eviction, was dropped without a CompAck.
+     - major
+     - The data waits at the fabric port until the sink queue has room, and
+       eviction-tagged data goes to the sink as well.
+     - ``inbound/isolated_sink_full``, ``inbound/isolated_evict_data``
+     - pass

@@ -101,7 +101,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | tracker clock enables at that load | at most 15 % | 1.67 % (larger bridge) | `make test`, `sys/pm_residency` |
 | wake overhead beyond the PHY exit time | at most 8 cycles | 6 cycles, standby and sleep, both sockets | `make test`, `sys/pm_wake` |
 | unloaded cross-socket read, 12-cycle PHY, 40-cycle home agent, link in standby at the start | about 96 cycles (plan) | 130 cycles, filter hit and allocation (31 of them the PHY exit) | `make test`, `sys/lat_read` |
-| the same read with the link kept active | about 96 cycles (plan) | LRA_FIGURE | `make test`, `sys/lat_read_active` |
+| the same read with the link kept active | about 96 cycles (plan) | 99 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
 | protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions, quad 2 addresses with remote writebacks, eviction meeting a snoop, DR-7 | no violation or deadlock | pass in 4.9 s, 1.8 s, 1.9 s, 107.5 s, 100.9 s, 52.3 s, 12.0 s and 20.0 s | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs at depth 16, 18 and 21 pass | `make formal` |
@@ -116,4 +116,14 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 
 ## Known issues
 
-KNOWN_ISSUES
+- The unloaded cross-socket read takes 99 cycles with the link active (`sys/lat_read_active`) and 130 cycles when the link starts in standby (`sys/lat_read`), against the plan's 86-cycle budget and the 96 cycles the trackers are sized on. The stage table is in `doc/synthesis.rst` (Read latency). The inbound tracker's data path (7 cycles), the outbound tracker's delivery (5) and both allocation stages (one cycle each over budget) are not yet shortened.
+- SYNTH_KNOWN
+- Paths that miss 600 MHz before placement in the unit runs (ten worst endpoints in `doc/synthesis.rst`): outbound tracker -151.1 ps (link response and data ports into the group clock requests), sharer filter -116.6 ps (client request valid into the macro write enables), inbound tracker -460.4 ps (entry state into the group clock requests, the filter move port and the CompAck table, picks still made in the cycle they act), export snoop engine -294.6 ps (port paths, the worst from `link_dat_in` into the error port). Hold before placement fails by up to 12.8 ps from ports and link flops straight into data buffer macro pins, which hold repair after placement is expected to fix; no layout of these units has been run.
+- Size: the inbound tracker's per-entry fields and the filter's pin table are still in flops (`sfx_ram_1r1w` was not used for them, see `doc/synthesis.rst`), and `make size` has not been run again on the whole duo since the unit changes.
+- Quad: 14 of the 20 quad system tests pass. `quad/rd_own_sharers`, `rd_own_sharers_drop_low`, `upgrade_sharers`, `home_snoop_sharers` and `same_cycle_remote` (known) meet a link that requests replays without end after a standby exit until the replay limit makes it fatal. `sys/model_move_bypass` (known) needs three requesting sockets and has not been moved to the quad bench. Found by reading and not fixed: in quad, when one holder's link goes down, an export snoop or eviction stops waiting for the other holders too (`pending` is cleared), so a late answer can reach a reused entry. The quad bench keeps `phy_link_up` low until 4 cycles after reset, because the specification does not say what the platform does with a beat sent in the first reset cycle.
+- The reference model of the system benches applies the lost-link rule of the specification only in `sys/link_down_drain`. `sys/reset_bridge_alone` passes on its listed seed, but on seeds 6 and 8 the model flags a line held across the lost link, which the rule allows. In `link_down_drain` the lost socket's copies are still checked against their value at the fall, which is stricter than the rule.
+- `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
+- Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The outbound CAM proof at four entries now takes about 184 s on a loaded machine against the 300 s limit of `dv/formal/run.sh`. No single protocol-model configuration checks quad remote writebacks and silent evictions together (each ran past five minutes), the DR-7 configuration reaches its case only without RdShared, and an eviction entry that owes a WbCancel after its data was taken is not modelled.
+- The completion bound of the specification (3.5 million cycles in the default duo configuration) is a bound in name only, so the system testbenches also use a 200,000-cycle hang watchdog of their own.
+- Found by reading and not tested: an inbound data job to a dead link whose send queue is full may stall. `make elab` flattens before its checks, so it does not see a net with two drivers that only the flow's hierarchical read creates (the filter's client ports had one, now fixed).
+- Mutant m33 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m01, m06, m12, m22 (waived before), m27 and m28 left the table because their lines are gone, and m33 to m38 were drawn in their place. m31 needs the system testbench (`sys/regs`), so it adds a system build to the mutant run.
