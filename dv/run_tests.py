@@ -67,7 +67,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     opts = parser.parse_args()
 
-    benches = sorted(p.parent for p in (ROOT / "dv").glob("*/tests.txt"))
+    # the system benches take longest to build, so they start first
+    slow = ("quad", "sys", "quad_idle", "inbound", "out_tracker")
+    benches = sorted((p.parent for p in (ROOT / "dv").glob("*/tests.txt")),
+                     key=lambda b: (slow.index(b.name) if b.name in slow else len(slow), b.name))
     if opts.tb:
         benches = [b for b in benches if b.name in opts.tb]
     if not benches:
