@@ -165,11 +165,19 @@ port                  dir  width        description
 A flit crosses a quad link in two beats on consecutive cycles, beat 0 carrying
 flit bits 151:0 and beat 1 carrying bits 303:152, with the valid bit high for
 each beat. The first valid beat after ``phy_link_up`` rises is beat 0, and both
-ends count beats from there. The bridge never sends a lone beat, but it may send
-a beat 1 in the cycle in which ``phy_pm_ack`` reports standby or sleep, and the
-PHY may drop that beat. The receiver therefore also restarts its count while the
-PHY reports standby or sleep, and the first valid beat after the exit is again
-beat 0. A quad flit slot is two cycles.
+ends count beats from there. Because the beats of a flit are consecutive, the
+receiver also restarts its count in every cycle without a valid beat. A quad
+flit slot is two cycles.
+
+The bridge never sends a lone beat, but it may send a beat 1 in the cycle in
+which ``phy_pm_ack`` reports standby or sleep, and the PHY may drop that beat.
+Beats sent before the entry can still arrive after ``phy_pm_ack`` has reported
+it, also at an end that has already returned ``phy_pm_req`` to PM_ACTIVE for an
+exit. The receiver drops every beat from that acknowledgement up to the first
+cycle without a valid beat. Both transmitters stop at the entry and start again
+only after the exit, so that cycle comes before the first beat after the exit,
+which is again beat 0. The dropped beats carry only idle and link flits, because
+no sequenced flit is sent while an entry is committed.
 
 While a link is up, active and usable, the transmitter sends a flit in every
 flit slot, an idle flit when it has nothing else. The valid outputs are low in

@@ -51,14 +51,20 @@ module sfx_phy_beat
   // ---------------------------------------------------------------------------
   // RECEIVE
   // ---------------------------------------------------------------------------
-  // Framing restarts while the link is down, so the first valid beat after
-  // phy_link_up rises is beat 0. It also restarts while the PHY is in standby
-  // or sleep, because the PHY may drop a beat 1 sent in the cycle of its
-  // acknowledgement, and the first beat after the exit is again beat 0. The
-  // acknowledgement counts only once the request has settled, as in the link.
-  // The receiver registers its input, so the flit is assembled here without a
-  // register of its own.
+  // Framing restarts while the link is down and in every cycle without a
+  // valid beat, because the two beats of a flit are consecutive.
+  //
+  // Beats sent before a standby or sleep entry still arrive after the PHY
+  // acknowledges it, possibly after this end has asked to leave again. They
+  // are dropped up to the first cycle without a beat, since counting them from
+  // the middle of the run could leave every later flit one beat off. The peer
+  // stops at the same entry, so that gap comes before the first beat after the
+  // exit. The acknowledgement counts only once the request has settled, as in
+  // the link. The receiver registers its input, so the flit is assembled here
+  // without a register of its own.
   logic rx_second;  // the next valid beat is beat 1
+  logic rx_drain;  // beats from before the entry are still arriving
+  logic rx_hold;  // beats are dropped
   logic [LANES-1:0] rx_lower;
   pm_state_e pm_req_q;
   logic phy_low;  // the PHY is in standby or sleep
@@ -72,11 +78,20 @@ module sfx_phy_beat
   end
 
   assign phy_low = phy_pm_req != PM_ACTIVE && phy_pm_req == pm_req_q && phy_pm_ack;
+  assign rx_hold = phy_low || rx_drain;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !phy_link_up || phy_low) begin
+    if (!rst_n) begin
+      rx_drain <= 1'b0;
+    end else begin
+      rx_drain <= phy_link_up && phy_rx_valid && rx_hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !phy_link_up || !phy_rx_valid || rx_hold) begin
       rx_second <= 1'b0;
-    end else if (phy_rx_valid) begin
+    end else begin
       rx_second <= !rx_second;
     end
   end

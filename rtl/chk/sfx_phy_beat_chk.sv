@@ -28,5 +28,22 @@ module sfx_phy_beat_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> phy_rx_valid && rx_second);
   a_rx_frame_restart :
   assert property (@(posedge clk) disable iff (!rst_n) !phy_link_up || phy_low |=> !rx_second);
+  a_rx_gap_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) !phy_rx_valid |=> !rx_second);
+
+  // Beats still arriving from before an entry, counted from its acknowledgement
+  // to the first cycle without one, never make a flit.
+  logic draining;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      draining <= 1'b0;
+    end else begin
+      draining <= phy_link_up && phy_rx_valid && (phy_low || draining);
+    end
+  end
+
+  a_rx_drain_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) draining |-> !rx_valid);
 
 endmodule
