@@ -31,8 +31,8 @@ module sfx_phy_beat_chk (
   a_rx_gap_restart :
   assert property (@(posedge clk) disable iff (!rst_n) !phy_rx_valid |=> !rx_second);
 
-  // Beats still arriving from before an entry, counted from its acknowledgement
-  // to the first cycle without one, never make a flit.
+  // Beats from before an entry that arrive from its acknowledgement up to the
+  // first cycle without a beat never make a flit.
   logic draining;
 
   always_ff @(posedge clk) begin
