@@ -14,8 +14,10 @@ module tb_phy_beat;
   int latency = 1;
   int bounce = 0;
   int power = 0;
+  int early_wake = 0;
   int flits = 5000;
   int errors = 0;
+  bit lossy = 1'b0;  // flits on their way may be dropped
 
   logic link_up = 1'b0;
   pm_state_e pm_req = PM_ACTIVE;  // receiving end
@@ -129,6 +131,7 @@ module tb_phy_beat;
         $error("flit received with none outstanding");
         errors++;
       end else begin
+        while (lossy && expected.size() > 1 && rx_flit != expected[0]) void'(expected.pop_front());
         if (rx_flit != expected[0]) begin
           $error("flit %0d received wrong", received);
           errors++;
@@ -145,6 +148,7 @@ module tb_phy_beat;
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("bounce=%d", bounce));
     void'($value$plusargs("power=%d", power));
+    void'($value$plusargs("early_wake=%d", early_wake));
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (latency < 1 || latency > MAX_LATENCY) $fatal(1, "latency must be 1 to %0d", MAX_LATENCY);
     void'($urandom(seed));
@@ -189,6 +193,27 @@ module tb_phy_beat;
       pm_req <= PM_ACTIVE;
       pm_ack <= 1'b0;
       repeat (3) @(posedge clk);
+      pm_ack <= 1'b1;
+      quiet = 1'b0;
+    end
+
+    if (early_wake != 0) begin
+      // The receiving end enters standby while flits are on their way and asks
+      // to leave in the next cycle. The flits in flight are dropped, and those
+      // sent after the exit must arrive whole.
+      repeat (700 + $urandom_range(0, 1)) @(posedge clk);
+      quiet = 1'b1;
+      lossy = 1'b1;
+      pm_req <= PM_STANDBY;
+      @(posedge clk);
+      pm_ack <= 1'b1;
+      repeat (2) @(posedge clk);
+      pm_req <= PM_ACTIVE;
+      pm_ack <= 1'b0;
+      repeat (latency + 3) @(posedge clk);
+      expected.delete();
+      lossy = 1'b0;
+      repeat (30) @(posedge clk);
       pm_ack <= 1'b1;
       quiet = 1'b0;
     end
