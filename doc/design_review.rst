@@ -299,7 +299,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        waiting message stays in its link's hold queue, whose credit returns
        only when the unit takes it.
      - ``link_switch/*``, ``link_rx_hold/*``, ``quad/two_links_same_cycle``
-     - pass on the unit benches; the quad test is listed
+     - pass
    * - RR-13
      - While isolated, unmatched home data arriving with the inbound sink
        queue full, or tagged for an eviction, was dropped without a CompAck.

@@ -81,7 +81,7 @@ Built, wired into the duo top level and exercised at the top level:
 - isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops;
 - entry and set counts as parameters of the units and the bridge core (`OUTBOUND_ENTRIES`, `INBOUND_ENTRIES`, `COMPACK_SLOTS`, `REMOTE_SNOOP_ENTRIES`, `FOREIGN_ENTRIES`, `EVICTION_ENTRIES`, `FILTER_SET_COUNT`). The defaults are the only shipped sizes; `filter/small_sets` runs the filter at 16 sets.
 
-The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. Its system testbench and its status are described below.
+The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes the 20 tests of its system testbench, described below.
 
 The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset in mid-traffic with an access in the first cycle after each, a lost link with the coherence rule of the specification for lines shared across it, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
 
@@ -110,6 +110,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 655,270 cells on an earlier commit; export snoop engine now 118,380 (was 245,826), inbound tracker 160,128 (was 180,188) | `make size`, unit runs in `doc/synthesis.rst` |
 | full duo synthesis | completes in about an hour on two cores | SYNTH_FIGURE | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +235.2 ps, link receiver +464.5 ps, outbound tracker -151.1 ps, sharer filter -116.6 ps, inbound tracker -460.4 ps, export snoop engine -294.6 ps (port paths only) | `make synth` with the unit configs |
+| quad build, four bridges, system tests | every test passes | 20 of 20, with `quad_idle` 3 of 3 | `make test`, `quad/*`, `quad_idle/*` |
 | deliberate test bugs (30 in the table) | every one caught, at most two waived | 29 caught, 1 waived | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
@@ -120,7 +121,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - SYNTH_KNOWN
 - Paths that miss 600 MHz before placement in the unit runs (ten worst endpoints in `doc/synthesis.rst`): outbound tracker -151.1 ps (link response and data ports into the group clock requests), sharer filter -116.6 ps (client request valid into the macro write enables), inbound tracker -460.4 ps (entry state into the group clock requests, the filter move port and the CompAck table, picks still made in the cycle they act), export snoop engine -294.6 ps (port paths, the worst from `link_dat_in` into the error port). Hold before placement fails by up to 12.8 ps from ports and link flops straight into data buffer macro pins, which hold repair after placement is expected to fix; no layout of these units has been run.
 - Size: the inbound tracker's per-entry fields and the filter's pin table are still in flops (`sfx_ram_1r1w` was not used for them, see `doc/synthesis.rst`), and `make size` has not been run again on the whole duo since the unit changes.
-- Quad: 14 of the 20 quad system tests pass. `quad/rd_own_sharers`, `rd_own_sharers_drop_low`, `upgrade_sharers`, `home_snoop_sharers` and `same_cycle_remote` (known) meet a link that requests replays without end after a standby exit until the replay limit makes it fatal. `sys/model_move_bypass` (known) needs three requesting sockets and has not been moved to the quad bench. Found by reading and not fixed: in quad, when one holder's link goes down, an export snoop or eviction stops waiting for the other holders too (`pending` is cleared), so a late answer can reach a reused entry. The quad bench keeps `phy_link_up` low until 4 cycles after reset, because the specification does not say what the platform does with a beat sent in the first reset cycle.
+- Quad: the 20 quad system tests pass, but the quad build has had no synthesis, no efficiency or latency measurement and no power measurement, and `sys/model_move_bypass` (known, it needs three requesting sockets) has not been moved to the quad bench. Found by reading and not fixed: in quad, when one holder's link goes down, an export snoop or eviction stops waiting for the other holders too (`pending` is cleared), so a late answer can reach a reused entry. The quad bench keeps `phy_link_up` low until 4 cycles after reset, because the specification does not say what the platform does with a beat sent in the first reset cycle.
 - The reference model of the system benches applies the lost-link rule of the specification only in `sys/link_down_drain`. `sys/reset_bridge_alone` passes on its listed seed, but on seeds 6 and 8 the model flags a line held across the lost link, which the rule allows. In `link_down_drain` the lost socket's copies are still checked against their value at the fall, which is stricter than the rule.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
 - Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The outbound CAM proof at four entries now takes about 184 s on a loaded machine against the 300 s limit of `dv/formal/run.sh`. No single protocol-model configuration checks quad remote writebacks and silent evictions together (each ran past five minutes), the DR-7 configuration reaches its case only without RdShared, and an eviction entry that owes a WbCancel after its data was taken is not modelled.
