@@ -1288,6 +1288,8 @@ for 200 cycles before each read, which is longer than the default
 ``STANDBY_IDLE`` of 64, so every measured read finds the link in standby and
 waits 31 cycles for the PHY model's standby exit of 32 cycles. The other 99
 cycles are the read itself. The budget of 86 cycles assumes an active link.
+``sys/lat_read_active`` runs the same reads with ``CTRL.pm_enable`` cleared
+on both sockets, so the link stays active, and measures 99 cycles for both.
 
 Stages
 ~~~~~~
