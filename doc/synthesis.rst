@@ -43,8 +43,11 @@ settings are the same for every unit.
      - Adders are built by the flow's Kogge-Stone carry map, not from
        full-adder cells.
    * - ``SYNTH_MEMORY_MAX_BITS``
-     - 16512
-     - The export snoop context array (see below) must stay in flops.
+     - 5440
+     - The CompAck table's entry array (64 x 85 bits as Yosys counts it) is
+       compared by the line CAM every cycle and must stay in flops. Both full
+       runs below used the earlier limit of 16512, set for the export snoop
+       context array, which is no longer inferred as an array.
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - fakeram7_2048x39, fakeram7_64x256, fakeregfile_64x64, fakeregfile_128x64
      - The macros behind the RAM wrappers.
@@ -1198,48 +1201,108 @@ Only the shipped sizes are tested.
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~
 
-``make synth`` has completed for the full-size duo build. The first complete
-run was made on commit 1287ff6, before the unit changes described above,
-with ``NUM_CORES=2`` on a machine shared with simulation jobs. Synthesis took
-69 minutes (70.7 minutes of CPU time, 2.6 GB peak) and the timing step
-under a minute.
+``make synth`` has completed twice for the full-size duo build, both times
+with ``NUM_CORES=2`` on a machine shared with simulation jobs. The first run
+was made on commit 1287ff6, before the unit changes described above. The
+second was made on commit 68c8b08, after the export snoop engine, inbound
+tracker, outbound tracker and filter changes, the strap flop and the filter
+port fix below, but before the read latency bypasses and the later fixes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 30 30
 
    * - item
-     - result (commit 1287ff6)
-   * - cells, area
-     - 519,917 cells, 71,666.6 um\ :sup:`2` (24,579.0 um\ :sup:`2` sequential)
+     - first run (1287ff6)
+     - second run (68c8b08)
+   * - synthesis time, peak memory
+     - 69 min, 2.6 GB
+     - 74 min, 2.7 GB
+   * - cells, area (um\ :sup:`2`)
+     - 519,917, 71,666.6
+     - 662,204, 142,673.5
+   * - sequential area (um\ :sup:`2`)
+     - 24,579.0
+     - 29,675.0
    * - macros
-     - 16 x fakeregfile_128x64, 5 x fakeregfile_64x64
+     - 16 x fakeregfile_128x64, 5 x fakeregfile_64x64 (filter macros missing)
+     - 16 x fakeram7_2048x39, 16 x fakeregfile_128x64, 5 x fakeregfile_64x64
    * - arrays in flops above 4,096 bits
+     - ``u_in_tracker.u_ack_table.entry_q``, 64 x 85
      - ``u_in_tracker.u_ack_table.entry_q``, 64 x 85
    * - worst setup slack at WC, data pins
      - -1,069.1 ps, 15,397 failing endpoints
+     - -768.1 ps, 10,514 failing endpoints
    * - worst hold slack at BC, data pins
      - -1.9 ps, 94 failing endpoints
+     - -1.9 ps, 99 failing endpoints
 
-The macro list of that run is wrong, and its figures must not be read as the
-size of the bridge. ``make elab`` finds 16 x fakeram7_2048x39 for the filter,
+The macro list of the first run is wrong, and its figures must not be read as
+the size of the bridge. ``make elab`` finds 16 x fakeram7_2048x39 for the filter,
 but the netlist has none. In that commit the filter's arbiter and response
 stage both took the server modport of the client interfaces, and the slang
 frontend of the flow gave each of them every output of the modport, so the
 client outputs had two drivers. A unit run of the filter showed them resolved
 to zero, which leaves the RAM outputs unused, and that is the likely reason
 why synthesis removed the macros. Only the filter's top module drives those
-ports now. ``make elab`` flattens before its checks and did not see the
-double driver.
+ports now, and the second run has the 16 filter macros. ``make elab``
+flattens before its checks and did not see the double driver.
 
-The worst setup paths of that run start at the ``socket_id`` strap (-1,069 ps
+The worst setup paths of the first run start at the ``socket_id`` strap (-1,069 ps
 into the power manager's group count, -962 ps into the outbound tracker's
 link header), at the inbound tracker's remote snoop search pointer through
 the outbound tracker's CAM into its entries (-817 ps), and at
 ``fab_req_in`` into the request queues (-515 ps). The strap is now sampled
 into a flop in the configuration block. The hold failures run from the link
 receiver's payload flops straight into the export snoop data buffer macro
-(-1.9 ps), which hold repair after placement fixes.
+(-1.9 ps) in both runs. Hold repair after placement is expected to fix them,
+but no layout of the bridge has been run.
+
+In the second run every failing endpoint starts at a flop except 99 from
+``fab_req_in`` (-296.7 ps into the request queues and the fabric port's error
+port, -209.7 ps into the power manager's wake). The failing groups are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 15 25
+
+   * - path
+     - endpoints
+     - worst (ps)
+     - proposed change
+   * - export snoop filter port pick (``pointer_q``) through the filter
+       arbiter into the macro address
+     - 208
+     - -768.1
+     - register the filter request in the export snoop engine. A patch for
+       this failed ``sys/random_writeback`` before the filter count fix
+       (RR-10) and has not been tried since
+   * - inbound request entries into other entries, the CompAck table, the
+       pin table and the power manager
+     - 9,441
+     - -299.7
+     - make the remaining picks a cycle ahead, as the free-entry pick
+   * - export snoop filter port pick into its own contexts and the filter's
+       check registers
+     - 534
+     - -277.4
+     - same as the first row
+   * - ``fab_req_in`` into the request queues
+     - 99
+     - -296.7
+     - register the decoded request before the queue write
+   * - inbound remote snoop entries into the outbound tracker's search
+     - 18
+     - -209.1
+     - register the search request at the inbound tracker
+
+The ten worst setup endpoints of the second run are all
+``u_export_snoop.pointer_q[0][4]`` to ``addr_in[5]`` (-768.1 ps) and
+``addr_in[10]`` (-762.8 ps) of the 16 filter macros. In the first run they were
+``socket_id[0]`` into the power manager's group count (-1,069.1 ps to
+-965.4 ps) and into the outbound tracker's link header and pull tag RAM
+(-961.9 ps to -938.5 ps). ``make synth`` writes the full list of failing
+groups into ``sfx_summary.txt`` beside the reports.
 
 Unit layout
 ~~~~~~~~~~~

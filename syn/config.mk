@@ -37,11 +37,12 @@ export ADDER_MAP_FILE     :=
 # top in syn/wrap (UNIT_WRAPPER).
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 
-# The export snoop context array (ctx_q in sfx_export_snoop, 128 x 129 bits)
-# is state that every context reads each cycle, so it must stay in flops and
-# no macro can hold it. The limit is raised to exactly its size, and the run
-# summary lists every array above 4,096 bits so that another one is seen.
-export SYNTH_MEMORY_MAX_BITS = 16512
+# The CompAck table's entries (entry_q in sfx_in_ack_table, 40 entries that
+# Yosys counts as 64 x 85 bits) are compared by the line CAM every cycle, so
+# they stay in flops and no macro can hold them. The limit is raised to
+# exactly that size, and the run summary lists every array above 4,096 bits
+# so that another one is seen.
+export SYNTH_MEMORY_MAX_BITS = 5440
 
 # MACROS
 MACROS = fakeram7_2048x39 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
