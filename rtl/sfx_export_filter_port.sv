@@ -31,8 +31,6 @@ module sfx_export_filter_port
     end
   end
 
-  assign lookup_room = evict_free_count > (EVICT_INDEX_W + 1)'(lookups_q);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookups_q <= '0;
@@ -45,62 +43,85 @@ module sfx_export_filter_port
   // ---------------------------------------------------------------------------
   // REQUEST
   // ---------------------------------------------------------------------------
+  // The request is picked and read from its context one cycle before it is
+  // offered, and it is held until the filter takes it. The contexts leave the
+  // held one out of the next pick, so a request can follow every cycle.
   // a selected context is read field by field, so some bits stay unused
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t     filter_ctx;
+  ctx_t                             pick_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     filter_self;
+  ctx_sel_t                         pick_sel;
+  logic                             pick_write;
+  logic                             pick_lookup;
+  logic                             load;
 
-  // A request that the filter did not take is offered again unchanged.
-  logic     stall_q;
-  logic     stall_write_q;
-  logic     stall_lookup_q;
-  ctx_sel_t stall_sel_q;
-
-  assign side.write = stall_q ? stall_write_q : side.write_sel[CTX_W];
-  assign side.sel   = stall_q ? stall_sel_q : side.write ? side.write_sel : side.lookup_sel;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stall_q <= 1'b0;
-    end else begin
-      stall_q <= filter.req_valid && !filter.req_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stall_write_q  <= side.write;
-    stall_lookup_q <= side.lookup;
-    stall_sel_q    <= side.sel;
-  end
-
-  assign filter_ctx  = ctx.ctx[side.sel[CTX_W-1:0]];
-  assign filter_self = side.sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES);
-
-  // A self-snoop without a kept eviction entry checks the filter instead of
-  // looking it up. A hit or an eviction of its own line needs no new entry, and
-  // evictions that wait for WbGo of lines held by proxy reads are then freed by
-  // those reads' self-snoops.
-  assign side.lookup = !side.write && filter_self && (stall_q ? stall_lookup_q : lookup_room);
+  logic                             req_valid_q;
+  logic                             req_write_q;
+  logic                             req_lookup_q;
+  logic          [       CTX_W-1:0] req_ctx_q;
+  line_addr_t                       req_addr_q;
+  logic          [FILTER_WAY_W-1:0] req_way_q;
+  logic          [       PIN_W-1:0] req_pin_q;
+  filter_entry_t                    req_entry_q;
 
   function automatic logic [PIN_W-1:0] pin_of(logic [CTX_W-1:0] c);
     return (c < CTX_W'(IN_ENTRIES)) ? PIN_W'(PIN_IN_BASE) + PIN_W'(c) :
            PIN_W'(PIN_XSNP_BASE) + PIN_W'(c - CTX_W'(IN_ENTRIES));
   endfunction
 
+  // the held lookup counts as in flight
+  assign lookup_room = evict_free_count >
+      (EVICT_INDEX_W + 1)'(lookups_q) + (EVICT_INDEX_W + 1)'(req_valid_q && req_lookup_q);
+
+  assign pick_write = side.write_sel[CTX_W];
+  assign pick_sel = pick_write ? side.write_sel : side.lookup_sel;
+  assign pick_ctx = ctx.ctx[pick_sel[CTX_W-1:0]];
+  assign load = !req_valid_q || filter.req_ready;
+
+  // A self-snoop without a kept eviction entry checks the filter instead of
+  // looking it up. A hit or an eviction of its own line needs no new entry, and
+  // evictions that wait for WbGo of lines held by proxy reads are then freed by
+  // those reads' self-snoops.
+  assign pick_lookup = !pick_write && pick_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES) && lookup_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (load) begin
+      req_valid_q <= pick_sel[CTX_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      req_write_q             <= pick_write;
+      req_lookup_q            <= pick_lookup;
+      req_ctx_q               <= pick_sel[CTX_W-1:0];
+      req_addr_q              <= pick_ctx.addr;
+      req_way_q               <= pick_ctx.way;
+      req_pin_q               <= pin_of(pick_sel[CTX_W-1:0]);
+      req_entry_q             <= '0;
+      req_entry_q.tag         <= pick_ctx.addr[LINE_W-1:FILTER_SET_W];
+      req_entry_q.presence    <= pick_ctx.left;
+      req_entry_q.valid       <= |pick_ctx.left;
+      req_entry_q.owner_valid <= pick_ctx.owner_valid && pick_ctx.sent_mask == '0;
+      req_entry_q.owner       <= pick_ctx.owner;
+      req_entry_q.nru         <= 1'b1;
+    end
+  end
+
+  assign side.sel    = {req_valid_q, req_ctx_q};
+  assign side.write  = req_write_q;
+  assign side.lookup = req_lookup_q;
+  assign side.accept = req_valid_q && filter.req_ready;
+
   always_comb begin
-    filter.req_valid = side.sel[CTX_W];
-    filter.req_op = side.write ? FOP_WRITE : (side.lookup ? FOP_LOOKUP : FOP_CHECK);
-    filter.req_addr = filter_ctx.addr;
-    filter.req_way = filter_ctx.way;
-    filter.req_pin = pin_of(side.sel[CTX_W-1:0]);
-    filter.req_entry = '0;
-    filter.req_entry.tag = filter_ctx.addr[LINE_W-1:FILTER_SET_W];
-    filter.req_entry.presence = filter_ctx.left;
-    filter.req_entry.valid = |filter_ctx.left;
-    filter.req_entry.owner_valid = filter_ctx.owner_valid && filter_ctx.sent_mask == '0;
-    filter.req_entry.owner = filter_ctx.owner;
-    filter.req_entry.nru = 1'b1;
+    filter.req_valid = req_valid_q;
+    filter.req_op    = req_write_q ? FOP_WRITE : (req_lookup_q ? FOP_LOOKUP : FOP_CHECK);
+    filter.req_addr  = req_addr_q;
+    filter.req_way   = req_way_q;
+    filter.req_pin   = req_pin_q;
+    filter.req_entry = req_entry_q;
   end
 
   // no pin moves
@@ -109,7 +130,6 @@ module sfx_export_filter_port
   assign filter.move_pin    = '0;
   assign filter.move_pin_to = '0;
 
-  assign side.accept = filter.req_valid && filter.req_ready;
 
   // ---------------------------------------------------------------------------
   // RESPONSE

@@ -296,6 +296,7 @@ module sfx_export_snoop
     end
   end
 
+  logic [CONTEXTS-1:0] filter_held;
   ctx_sel_t answer_sel;
   ctx_sel_t data_sel;
   ctx_sel_t report_sel;
@@ -317,8 +318,10 @@ module sfx_export_snoop
   logic [PORTS-1:0] stalled;  // offered on an output and not taken
   logic [CTX_W-1:0] granted_index[PORTS];
 
-  assign filter_side.lookup_sel = rotate(want_lookup, pointer_q[PORT_FILTER]);
-  assign filter_side.write_sel = rotate(want_write, pointer_q[PORT_FILTER]);
+  // the context of the request held at the filter port is left out
+  assign filter_held = decode(filter_side.sel[CTX_W], filter_side.sel[CTX_W-1:0]);
+  assign filter_side.lookup_sel = rotate(want_lookup & ~filter_held, pointer_q[PORT_FILTER]);
+  assign filter_side.write_sel = rotate(want_write & ~filter_held, pointer_q[PORT_FILTER]);
   assign link_side.snoop_sel = rotate(want_snoop, pointer_q[PORT_SNOOP]);
   assign answer_sel = rotate(want_answer, pointer_q[PORT_ANSWER]);
   assign data_sel = rotate(want_data, pointer_q[PORT_DATA]);
