@@ -98,7 +98,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | execution skew, 16 requesters, 100 reads each | at most 0.02 | 0.0090 | `make test`, `sys/skew_16` |
 | execution skew, outbound tracker alone | at most 0.02 | 0.0080 | `make test`, `out_tracker/skew_16` |
 | sleep residency at 10 % bursty load | at least 50 % | 75.33 % | `make test`, `sys/pm_residency` |
-| tracker clock enables at that load | at most 15 % | 1.67 % (larger bridge) | `make test`, `sys/pm_residency` |
+| tracker clock enables at that load | at most 15 % | 1.68 % (larger bridge) | `make test`, `sys/pm_residency` |
 | wake overhead beyond the PHY exit time | at most 8 cycles | 6 cycles, standby and sleep, both sockets | `make test`, `sys/pm_wake` |
 | unloaded cross-socket read, 12-cycle PHY, 40-cycle home agent, link in standby at the start | about 96 cycles (plan) | 130 cycles, filter hit and allocation (31 of them the PHY exit) | `make test`, `sys/lat_read` |
 | the same read with the link kept active | about 96 cycles (plan) | 99 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
