@@ -1274,9 +1274,9 @@ port, -209.7 ps into the power manager's wake). The failing groups are these:
        arbiter into the macro address
      - 208
      - -768.1
-     - register the filter request in the export snoop engine. A patch for
-       this failed ``sys/random_writeback`` before the filter count fix
-       (RR-10) and has not been tried since
+     - the export snoop engine now registers its filter request a cycle
+       after the pick (after the second run, not yet timed). The change had
+       failed ``sys/random_writeback`` before the filter count fix (RR-10)
    * - inbound request entries into other entries, the CompAck table, the
        pin table and the power manager
      - 9,441
@@ -1286,7 +1286,7 @@ port, -209.7 ps into the power manager's wake). The failing groups are these:
        check registers
      - 534
      - -277.4
-     - same as the first row
+     - the registered filter request of the first row
    * - ``fab_req_in`` into the request queues
      - 99
      - -296.7

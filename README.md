@@ -118,7 +118,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 ## Known issues
 
 - The unloaded cross-socket read takes 99 cycles with the link active (`sys/lat_read_active`) and 130 cycles when the link starts in standby (`sys/lat_read`), against the plan's 86-cycle budget and the 96 cycles the trackers are sized on. The stage table is in `doc/synthesis.rst` (Read latency). The inbound tracker's data path (7 cycles), the outbound tracker's delivery (5) and both allocation stages (one cycle each over budget) are not yet shortened.
-- The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints. The worst path runs from the export snoop engine's filter port pick through the filter arbiter into the filter macro addresses, and most failing endpoints are inbound request entry state into other entries, the CompAck table and the pin table (-299.7 ps). `doc/synthesis.rst` lists each group with its proposed change. The cell count is 662,204 against the plan's estimate of about 150,000. An earlier run lost the 16 filter macros to a double driver that `make elab` did not see (now fixed).
+- The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints. The worst path ran from the export snoop engine's filter port pick through the filter arbiter into the filter macro addresses; that request is now registered after its pick, which no full run has timed yet. Most failing endpoints are inbound request entry state into other entries, the CompAck table and the pin table (-299.7 ps). `doc/synthesis.rst` lists each group with its proposed change. The cell count is 662,204 against the plan's estimate of about 150,000. An earlier run lost the 16 filter macros to a double driver that `make elab` did not see (now fixed).
 - Paths that miss 600 MHz before placement in the unit runs (ten worst endpoints in `doc/synthesis.rst`): outbound tracker -151.1 ps (link response and data ports into the group clock requests), sharer filter -116.6 ps (client request valid into the macro write enables), inbound tracker -460.4 ps (entry state into the group clock requests, the filter move port and the CompAck table, picks still made in the cycle they act), export snoop engine -294.6 ps (port paths, the worst from `link_dat_in` into the error port). Hold before placement fails by up to 12.8 ps from ports and link flops straight into data buffer macro pins, which hold repair after placement is expected to fix; no layout of these units has been run.
 - Size: the inbound tracker's per-entry fields and the filter's pin table are still in flops (`sfx_ram_1r1w` was not used for them, see `doc/synthesis.rst`), and `make size` has not been run again on the whole duo since the unit changes.
 - Quad: the 20 quad system tests pass, but the quad build has had no synthesis, no efficiency or latency measurement and no power measurement, and `sys/model_move_bypass` (known, it needs three requesting sockets) has not been moved to the quad bench. Found by reading and not fixed: in quad, when one holder's link goes down, an export snoop or eviction stops waiting for the other holders too (`pending` is cleared), so a late answer can reach a reused entry. The quad bench keeps `phy_link_up` low until 4 cycles after reset, because the specification does not say what the platform does with a beat sent in the first reset cycle.
