@@ -211,65 +211,75 @@ flops are flop bits after the flop arrays have been mapped, and array bits
 are the arrays that the RTL holds in flops (counted before mapping, the same
 measure as ``make elab``). The macros of the RAM wrappers are one cell each.
 
-The figures below were measured by ``make size`` on commit 43c3654 (the
-outbound tracker changes below, merged with main). The run took 19 minutes.
-On commit 2bab3f4, before those changes, the outbound tracker had 91,783
-cells, 10,426 flops and 2,957 array bits.
+The figures below were measured by ``make size`` on commit 8071941, after
+the unit changes of the sections below. The run took 6 minutes. The last
+column gives the cells of the run on commit 43c3654, before those changes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 32 17 17 17 17
 
    * - unit
      - cells
      - flops
      - array bits
-   * - ``sfx_export_snoop``
-     - 228,616
-     - 11,275
-     - 13,727
+     - cells on 43c3654
    * - ``sfx_in_tracker``
+     - 159,759
+     - 18,780
+     - 17,748
      - 180,188
-     - 20,725
-     - 19,750
+   * - ``sfx_export_snoop``
+     - 118,194
+     - 13,301
+     - 4,943
+     - 228,616
    * - ``sfx_out_tracker``
+     - 88,378
+     - 11,215
+     - 4,460
      - 85,545
-     - 11,233
-     - 4,690
    * - ``sfx_sharer_filter``
+     - 73,726
+     - 8,197
+     - 6,604
      - 69,719
-     - 7,681
-     - 6,236
    * - ``sfx_link`` (one link)
-     - 45,647
-     - 16,342
+     - 47,041
+     - 16,341
      - 13,828
+     - 45,647
    * - ``sfx_fabric_port``
-     - 36,514
+     - 36,938
      - 16,385
      - 15,040
+     - 36,514
    * - ``sfx_cfg``
-     - 4,877
-     - 1,181
+     - 8,134
+     - 2,050
      - 568
+     - 4,877
    * - ``sfx_power_mgr``
-     - 3,688
-     - 145
-     - 7
-   * - ``sfx_link_switch``
-     - 472
-     - 10
+     - 3,633
+     - 135
      - 0
+     - 3,688
+   * - ``sfx_link_switch``
+     - 470
+     - 10
+     - 6
+     - 472
    * - ``sfx_duo`` total
+     - 536,279
+     - 86,414
+     - 63,197
      - 655,270
-     - 84,977
-     - 73,846
 
 The architecture expects about 150,000 cells for duo. The generic count is
-4.4 times that. Mapping does not bring it down: in the unit runs below the
+3.6 times that. Mapping does not bring it down: in the unit runs below the
 mapped count came out close to the generic count or above it (outbound
-tracker 106,600 mapped cells from 85,545 generic ones, link receiver 71,155
-from 32,520). The largest parts are these:
+tracker 106,056 mapped cells, link receiver 71,155 from 32,520 generic ones).
+The largest parts are these:
 
 .. list-table::
    :header-rows: 1
@@ -278,27 +288,27 @@ from 32,520). The largest parts are these:
    * - module
      - cells
      - main contents
-   * - ``sfx_export_snoop`` own logic
-     - 199,717
-     - the 128 snoop contexts and their per-context logic
    * - ``sfx_in_req_entries``
-     - 92,788
-     - inbound entry state, 10,794 array bits
+     - 67,650
+     - inbound entry state, 8,112 array bits
    * - ``sfx_filter_pin_table``
-     - 58,974
-     - pin slots, 5,152 array bits
+     - 62,931
+     - pin slots, 5,520 array bits
+   * - ``sfx_export_snoop`` own logic
+     - 52,698
+     - the 80 snoop contexts and their per-context logic
    * - ``sfx_link_rx``
-     - 32,520
+     - 33,474
      - receive queues, 11,868 array bits
    * - ``sfx_fabric_ram_fifo`` (2)
-     - 22,168
+     - 22,588
      - 10,960 array bits, below the macro limit
-   * - ``sfx_out_entry_ctrl``
-     - 20,727
-     - next state of the 64 outbound entries
    * - ``sfx_export_evict``
-     - 19,100
+     - 20,714
      - eviction entries
+   * - ``sfx_out_entry_ctrl``
+     - 20,407
+     - next state of the 64 outbound entries
 
 ``build/size/size.txt`` lists every unit's submodules.
 

@@ -107,7 +107,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs at depth 16, 18 and 21 pass | `make formal` |
 | outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 12 passes | `make formal` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
-| duo size, Yosys generic cells | about 150,000 cells (plan) | 655,270 cells on an earlier commit; export snoop engine now 118,380 (was 245,826), inbound tracker 160,128 (was 180,188) | `make size`, unit runs in `doc/synthesis.rst` |
+| duo size, Yosys generic cells | about 150,000 cells (plan) | 536,279 cells, 86,414 flops, 63,197 flop-array bits (655,270 cells before this round of unit changes) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 74 minutes: 662,204 cells, 142,673.5 um², 16 filter macros and 21 register files; WC setup -768.1 ps (10,514 failing endpoints), BC hold -1.9 ps (99), on commit 68c8b08 | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +235.2 ps, link receiver +464.5 ps, outbound tracker -151.1 ps, sharer filter -116.6 ps, inbound tracker -460.4 ps, export snoop engine -294.6 ps (port paths only) | `make synth` with the unit configs |
 | quad build, four bridges, system tests | every test passes | 20 of 20, with `quad_idle` 3 of 3 | `make test`, `quad/*`, `quad_idle/*` |
@@ -120,7 +120,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - The unloaded cross-socket read takes 99 cycles with the link active (`sys/lat_read_active`) and 130 cycles when the link starts in standby (`sys/lat_read`), against the plan's 86-cycle budget and the 96 cycles the trackers are sized on. The stage table is in `doc/synthesis.rst` (Read latency). The inbound tracker's data path (7 cycles), the outbound tracker's delivery (5) and both allocation stages (one cycle each over budget) are not yet shortened.
 - The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints. The worst path ran from the export snoop engine's filter port pick through the filter arbiter into the filter macro addresses; that request is now registered after its pick, which no full run has timed yet. Most failing endpoints are inbound request entry state into other entries, the CompAck table and the pin table (-299.7 ps). `doc/synthesis.rst` lists each group with its proposed change. The cell count is 662,204 against the plan's estimate of about 150,000. An earlier run lost the 16 filter macros to a double driver that `make elab` did not see (now fixed).
 - Paths that miss 600 MHz before placement in the unit runs (ten worst endpoints in `doc/synthesis.rst`): outbound tracker -151.1 ps (link response and data ports into the group clock requests), sharer filter -116.6 ps (client request valid into the macro write enables), inbound tracker -460.4 ps (entry state into the group clock requests, the filter move port and the CompAck table, picks still made in the cycle they act), export snoop engine -294.6 ps (port paths, the worst from `link_dat_in` into the error port). Hold before placement fails by up to 12.8 ps from ports and link flops straight into data buffer macro pins, which hold repair after placement is expected to fix; no layout of these units has been run.
-- Size: the inbound tracker's per-entry fields and the filter's pin table are still in flops (`sfx_ram_1r1w` was not used for them, see `doc/synthesis.rst`), and `make size` has not been run again on the whole duo since the unit changes.
+- Size: the inbound tracker's per-entry fields and the filter's pin table are still in flops (`sfx_ram_1r1w` was not used for them, see `doc/synthesis.rst`), and the generic size is 536,279 cells, 3.6 times the plan's estimate.
 - Quad: the 20 quad system tests pass, but the quad build has had no synthesis, no efficiency or latency measurement and no power measurement, and `sys/model_move_bypass` (known, it needs three requesting sockets) has not been moved to the quad bench. Found by reading and not fixed: in quad, when one holder's link goes down, an export snoop or eviction stops waiting for the other holders too (`pending` is cleared), so a late answer can reach a reused entry. The quad bench keeps `phy_link_up` low until 4 cycles after reset, because the specification does not say what the platform does with a beat sent in the first reset cycle.
 - The reference model of the system benches applies the lost-link rule of the specification only in `sys/link_down_drain`. `sys/reset_bridge_alone` passes on its listed seed, but on seeds 6 and 8 the model flags a line held across the lost link, which the rule allows. In `link_down_drain` the lost socket's copies are still checked against their value at the fall, which is stricter than the rule.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
