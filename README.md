@@ -107,7 +107,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs at depth 16, 18 and 21 pass | `make formal` |
 | outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 12 passes | `make formal` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
-| duo size, Yosys generic cells | about 150,000 cells (plan) | 536,279 cells, 86,414 flops, 63,197 flop-array bits (655,270 cells before this round of unit changes) | `make size` |
+| duo size, Yosys generic cells | about 150,000 cells (plan) | 536,279 cells, 86,414 flops, 63,197 flop-array bits (655,270 cells on commit 43c3654) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 74 minutes: 662,204 cells, 142,673.5 um², 16 filter macros and 21 register files; WC setup -768.1 ps (10,514 failing endpoints), BC hold -1.9 ps (99), on commit 68c8b08 | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +235.2 ps, link receiver +464.5 ps, outbound tracker -151.1 ps, sharer filter -116.6 ps, inbound tracker -460.4 ps, export snoop engine -294.6 ps (port paths only) | `make synth` with the unit configs |
 | quad build, four bridges, system tests | every test passes | 20 of 20, with `quad_idle` 3 of 3 | `make test`, `quad/*`, `quad_idle/*` |
