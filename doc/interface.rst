@@ -183,6 +183,25 @@ While a link is up, active and usable, the transmitter sends a flit in every
 flit slot, an idle flit when it has nothing else. The valid outputs are low in
 reset, while the link is down, fatal or isolated, and in standby and sleep.
 
+The receiver takes beats only in cycles in which ``phy_link_up`` is high. While
+``rst_n`` or ``phy_link_up`` is low, and while the bridge is isolated, it
+ignores ``phy_rx_valid`` and ``phy_rx_data``, and the PHY may drive them with any
+value (a PHY in training can show noise there). ``phy_link_up`` may stay high
+through a reset or rise in any cycle after it, the first cycle included. A beat
+that arrives with ``phy_link_up`` high in the first cycle after a platform reset
+is received like any later one. After a bridge-only reset it is ignored, because
+the bridge comes up isolated.
+
+The platform must keep two rules, which the bridge does not check:
+
+* A beat delivered while ``phy_link_up`` is high was sent by the far end after
+  its own reset. A PHY that is not reset with the bridges discards the beats in
+  flight at a reset, or keeps ``phy_link_up`` low until they have passed.
+* ``phy_link_up`` is high at an end before the first beat that the far end sent
+  after its own link-up arrives there, so no beat is lost at link-up and, in
+  quad, the first beat received is beat 0. Raising ``phy_link_up`` at both ends
+  in the same cycle meets this for any PHY latency.
+
 APB, interrupt and retention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1276,6 +1295,8 @@ port                      while ``rst_n`` is low  first cycle after reset
 ``fab_*_out_valid``       0                       0, the bridge has no egress credits yet
 ``fab_*_out_credit``      ignored                 counted, the fabric pulses its initial credits from this cycle on
 ``phy_tx_valid``          0                       0 until ``phy_link_up`` is seen high, then a flit in every slot (never when isolated)
+``phy_rx_valid``          ignored                 a beat is received if ``phy_link_up`` is high and the bridge is not isolated
+``phy_link_up``           ignored                 may be high, the link comes up in the first cycle it is seen high
 ``phy_pm_req``            PM_ACTIVE               PM_ACTIVE
 ``apb_pready``            0                       0, an access phase in this cycle completes in the next, after its wait state
 ``apb_pslverr``           0                       as decoded
