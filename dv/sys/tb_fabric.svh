@@ -88,6 +88,7 @@ class tb_fabric;
     this.ref_model = ref_model;
     for (int a = 0; a < REQUESTERS; a++) agent[a] = new(socket, a, this, ref_model);
     home = new(socket, this, ref_model);
+    ref_model.homes[socket] = home;
     sockets.push_back(this);
     reset();
   endfunction

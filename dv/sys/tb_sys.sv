@@ -61,6 +61,70 @@ module tb_sys;
   tb_ref_model ref_model;
   tb_fabric fabric[SOCKETS];
 
+  // PHY RECEIVE LANES
+  // The bridge must ignore its receive lanes in reset, while phy_link_up is
+  // low and while it is isolated, so the PHY drives noise there. Half of the
+  // noise beats carry a good CRC and a quarter of those sequence number 0,
+  // which a bridge that listened would accept as its first flit.
+  bit isolated[SOCKETS] = '{default: 0};
+  int noise_pm = 500;  // noise beats per mille of those cycles
+  longint unsigned noise_state = 64'h2545_F491_4F6C_DD1D;  // own stream, so tb_rng runs as before
+  logic noise_window[SOCKETS];
+  logic noise_valid[SOCKETS];
+  logic [FLIT_W-1:0] noise_data[SOCKETS];
+  logic bridge_rx_valid[SOCKETS];
+  logic [FLIT_W-1:0] bridge_rx_data[SOCKETS];
+  logic bridge_rst_n_seen[SOCKETS];  // bridge reset as sampled in the last cycle
+  longint noise_beats[SOCKETS];
+  longint first_cycle_beats[SOCKETS];  // beats in the first cycle after a reset
+  longint link_up_first_cycle[SOCKETS];  // resets with phy_link_up high in the first cycle after
+
+  function automatic longint unsigned noise_next();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 7;
+    noise_state ^= noise_state << 17;
+    return noise_state;
+  endfunction
+
+  function automatic logic [FLIT_W-1:0] noise_flit();
+    logic [FLIT_W-1:0] flit;
+    flit_trailer_t trailer;
+    for (int k = 0; k < FLIT_W; k += 64) flit[k+:64] = noise_next();
+    if (noise_next() % 2 == 0) begin
+      trailer = flit[FLIT_W-1:FLIT_PAYLOAD_W];
+      if (noise_next() % 4 == 0) trailer.seq = '0;
+      flit[FLIT_W-1:FLIT_PAYLOAD_W] = trailer;
+      trailer.crc = tb_crc16({flit[FLIT_PAYLOAD_W+31:FLIT_PAYLOAD_W], flit[FLIT_PAYLOAD_W-1:0]});
+      flit[FLIT_W-1:FLIT_PAYLOAD_W] = trailer;
+    end
+    return flit;
+  endfunction
+
+  for (genvar s = 0; s < SOCKETS; s++) begin : g_rx
+    logic bridge_out_of_reset;
+    assign bridge_out_of_reset = rst_n && !bridge_reset[s];
+    assign noise_window[s] = !bridge_out_of_reset || link_up[s] !== 1'b1 || isolated[s];
+    assign bridge_rx_valid[s] = noise_window[s] ? noise_valid[s] : rx_valid[s];
+    assign bridge_rx_data[s] = noise_window[s] ? noise_data[s] : rx_data[s];
+
+    initial begin
+      noise_valid[s] = 0;
+      noise_data[s] = '0;
+      bridge_rst_n_seen[s] = 0;
+    end
+
+    always @(posedge clk) begin
+      if (bridge_out_of_reset && !bridge_rst_n_seen[s]) begin
+        if (link_up[s] === 1'b1) link_up_first_cycle[s]++;
+        if (bridge_rx_valid[s] === 1'b1) first_cycle_beats[s]++;
+      end
+      if (noise_window[s] && bridge_rx_valid[s] === 1'b1) noise_beats[s]++;
+      bridge_rst_n_seen[s] <= bridge_out_of_reset;
+      noise_valid[s] <= !bridge_out_of_reset || noise_next() % 1000 < noise_pm;  // always in the first cycle after reset
+      noise_data[s] <= noise_flit();
+    end
+  end
+
   // BRIDGES
   for (genvar s = 0; s < SOCKETS; s++) begin : g_socket
     logic bridge_rst_n;
@@ -100,8 +164,8 @@ module tb_sys;
         .fab_dat_out_credit(dat_out_credit[s]),
         .phy_tx_valid(tx_valid[s]),
         .phy_tx_data(tx_data[s]),
-        .phy_rx_valid(rx_valid[s]),
-        .phy_rx_data(rx_data[s]),
+        .phy_rx_valid(bridge_rx_valid[s]),
+        .phy_rx_data(bridge_rx_data[s]),
         .phy_link_up(link_up[s]),
         .phy_pm_req(pm_req[s]),
         .phy_pm_ack(pm_ack[s]),
@@ -118,6 +182,18 @@ module tb_sys;
         .filter_way_retain(way_retain[s])
     );
   end
+
+  // LOST LINK
+  // A fall of phy_link_up outside reset is a fatal link error, so from that
+  // cycle the reference model applies the lost-link rule to the two sockets.
+  bit link_was_up[SOCKETS] = '{default: 0};
+
+  always @(posedge clk)
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (!rst_n || bridge_reset[s]) link_was_up[s] <= 0;
+      else if (link_up[s] === 1'b1 && !isolated[s]) link_was_up[s] <= 1;
+      else if (link_was_up[s] && ref_model != null) ref_model.lose_link(s, 1 - s);
+    end
 
   // PHY MODELS AND LINK MONITORS
   tb_phy u_phy01 (
@@ -177,8 +253,12 @@ module tb_sys;
     cycles_out_of_reset <= rst_n ? cycles_out_of_reset + 1 : 0;
   end
 
+  // In the last cycle of reset the fabric already ticks, so its first credit
+  // pulses reach the bridge in the first cycle after reset.
+  bit releasing = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && !releasing) begin
       for (int s = 0; s < SOCKETS; s++) begin
         if (reset_cycles == 0) continue;
         if (req_out_valid[s] === 1'b1 || snp_out_valid[s] === 1'b1 || rsp_out_valid[s] === 1'b1 ||
@@ -268,6 +348,93 @@ module tb_sys;
     psel[s] <= 0;
     penable[s] <= 0;
   endtask
+
+  // APB READ ACROSS A RESET RELEASE
+  // The setup phase is driven in the last reset cycle and the access phase in
+  // the first cycle after it, which the bridge must complete in the second.
+  logic [31:0] release_data[SOCKETS];
+  bit release_done[SOCKETS];
+
+  function automatic void release_read_setup(input int s, input logic [11:0] addr);
+    release_done[s] = 0;
+    psel[s] = 1;
+    penable[s] = 0;
+    pwrite[s] = 0;
+    paddr[s] = addr;
+  endfunction
+
+  task automatic release_read_access(input int s);
+    penable[s] = 1;
+    fork
+      begin
+        int waited;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+          if (waited > 1000) $fatal(1, "socket %0d: APB access across the reset release never completed", s);
+        end while (pready[s] !== 1'b1);
+        if (waited != ApbAccessCycles)
+          tb_error($sformatf("socket %0d: APB read across the reset release completed in access cycle %0d, expected %0d",
+                             s, waited, ApbAccessCycles));
+        if (pslverr[s] === 1'b1) tb_error($sformatf("socket %0d: PSLVERR on the read across the reset release", s));
+        release_data[s] = prdata[s];
+        psel[s] <= 0;
+        penable[s] <= 0;
+        release_done[s] = 1;
+      end
+    join_none
+  endtask
+
+  // FIRST CYCLES AFTER RESET
+  // Cycle of the first APB access phase, fabric credit pulse, and REQ credit
+  // and request of each requester, counted from 1 for the first cycle after
+  // the release of each bridge's reset.
+  int since_reset[SOCKETS];
+  int first_apb[SOCKETS];
+  int first_credit[SOCKETS];
+  int first_req_credit[SOCKETS][REQUESTERS];
+  int first_request[SOCKETS][REQUESTERS];
+
+  always @(posedge clk)
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (!rst_n || bridge_reset[s]) begin
+        since_reset[s] = 0;
+        first_apb[s] = 0;
+        first_credit[s] = 0;
+        for (int a = 0; a < REQUESTERS; a++) begin
+          first_req_credit[s][a] = 0;
+          first_request[s][a] = 0;
+        end
+      end else begin
+        fab_req_t req;
+        req = fab_req_t'(req_in[s]);
+        since_reset[s]++;
+        if (first_apb[s] == 0 && psel[s] === 1'b1 && penable[s] === 1'b1) first_apb[s] = since_reset[s];
+        if (first_credit[s] == 0 && (req_out_credit[s] === 1'b1 || wb_out_credit[s] === 1'b1 ||
+            snp_out_credit[s] === 1'b1 || rsp_out_credit[s] === 1'b1 || dat_out_credit[s] === 1'b1))
+          first_credit[s] = since_reset[s];
+        for (int a = 0; a < REQUESTERS; a++)
+          if (first_req_credit[s][a] == 0 && req_in_credit[s][a] === 1'b1) first_req_credit[s][a] = since_reset[s];
+        if (req_in_valid[s] === 1'b1 && int'(req.src) < REQUESTERS && first_request[s][req.src] == 0)
+          first_request[s][req.src] = since_reset[s];
+      end
+    end
+
+  // The accesses across a reset release came as early as the ports allow.
+  // A requester given (requester >= 0) had a request queued at the release.
+  function automatic void check_first_cycles(int s, string what, int requester);
+    $display("[%0d] socket %0d after %s: APB access phase in cycle %0d, first fabric credit in cycle %0d", tb_cfg::now, s,
+             what, first_apb[s], first_credit[s]);
+    if (first_apb[s] != 1) tb_error($sformatf("socket %0d: no APB access phase in the first cycle after %s", s, what));
+    if (first_credit[s] != 1) tb_error($sformatf("socket %0d: no fabric credit pulse in the first cycle after %s", s, what));
+    if (requester < 0) return;
+    $display("[%0d] socket %0d after %s: first REQ credit of requester %0d in cycle %0d, its first request in cycle %0d",
+             tb_cfg::now, s, what, requester, first_req_credit[s][requester], first_request[s][requester]);
+    if (first_req_credit[s][requester] == 0 || first_request[s][requester] != first_req_credit[s][requester] + 1)
+      tb_error($sformatf("socket %0d: requester %0d did not send in the cycle after its first credit after %s", s,
+                         requester, what));
+  endfunction
 
   task automatic apb_write(input int s, input logic [11:0] addr, input logic [31:0] wdata);
     logic [31:0] rdata;

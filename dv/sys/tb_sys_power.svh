@@ -571,8 +571,10 @@ endtask
 
 task automatic reset_bridge_alone(input int s, input int cycles);
   int held;
+  longint first_beats;
   @(negedge clk);
   bridge_reset[s] = 1;
+  isolated[s] = 1;
   for (int k = 0; k < SOCKETS; k++) link_up[k] = 0;
   u_phy01.down = 1;
   u_phy10.down = 1;
@@ -586,98 +588,141 @@ task automatic reset_bridge_alone(input int s, input int cycles);
     if (held > 5000) $fatal(1, "[%0d] socket %0d: transactions with the bridge still open after %0d reset cycles", tb_cfg::now, s, held);
   end
   void'(end_bridge_transactions(s));
+
+  // The fabric pulses its first credits and an APB read starts its setup
+  // phase in the last reset cycle, so both reach the bridge in the first
+  // cycle after it. In half the runs the PHY has trained again by then, so
+  // the isolated bridge also sees phy_link_up high.
   for (int c = 0; c < CLASSES; c++) fabric[s].egress_hold[c] = 0;
+  release_read_setup(s, 12'h010);
+  if (noise_next() % 2 == 0) begin
+    u_phy01.down = 0;
+    u_phy10.down = 0;
+    for (int k = 0; k < SOCKETS; k++) link_up[k] = 1;
+  end
+  @(negedge clk);
+  first_beats = first_cycle_beats[s];
   bridge_reset[s] = 0;
+  release_read_access(s);
   $display("[%0d] socket %0d: bridge held in reset alone for %0d cycles", tb_cfg::now, s, held + 1);
+  fork
+    begin
+      @(posedge clk);
+      #0;
+      $display("[%0d] socket %0d: phy_link_up %b and %0d beats in the first cycle after the bridge-only reset", tb_cfg::now,
+               s, link_up[s], first_cycle_beats[s] - first_beats);
+      if (first_cycle_beats[s] == first_beats)
+        tb_error($sformatf("socket %0d: no beat in the first cycle after its bridge-only reset", s));
+    end
+  join_none
 endtask
 
-task automatic test_reset_bridge_alone(input int cycles);
+task automatic test_reset_bridge_alone(input int r, input int cycles);
   logic [31:0] status;
   logic [31:0] errors;
   logic [31:0] first;
+  int o;  // the socket that keeps running
   int probe[4];  // agents of the accesses after the reset
   longint probe_errors[4];
   longint probe_done[4];
+  bit probe_waited;
+  bit requests_queued;
+  o = 1 - r;
+  probe_waited = 0;
   split_traffic(300, -1);
   repeat (cycles) @(posedge clk);
   tb_cfg::errors_allowed = 1;
   tb_cfg::poison_allowed = 1;
   stop_traffic();
-  reset_bridge_alone(1, 20);
+  reset_bridge_alone(r, 20);
 
-  // first cycle after the reset
+  // Requests queued before the reset share the first credits with the probe.
+  requests_queued = 0;
+  for (int a = 0; a < REQUESTERS; a++) if (fabric[r].req_queue[a].size() != 0) requests_queued = 1;
+
+  // first cycles after the reset
   // Requests queued before the reset still go out, so the checks use agents
   // with nothing open, waiting for one where needed.
-  fork
-    apb_read(1, 12'h010, status);
-    for (int k = 0; k < 4; k++) begin
-      int s;
-      int waited;
-      s = k < 3 ? 1 : 0;
-      waited = 0;
-      do begin
-        probe[k] = k == 1 || k == 2 ? probe[k-1] + 1 : 0;
-        while (probe[k] < REQUESTERS && (agent(s, probe[k]).miss.size() != 0 || agent(s, probe[k]).wb.size() != 0))
-          probe[k]++;
-        if (probe[k] == REQUESTERS) @(posedge clk);
-        if (++waited > 5000) $fatal(1, "socket %0d: no idle agent after the bridge-only reset", s);
-      end while (probe[k] == REQUESTERS);
-      probe_errors[k] = agent(s, probe[k]).error_done;
-      probe_done[k] = agent(s, probe[k]).misses_done;
-      script(s, probe[k], k == 2, shared_line(k == 1 || k == 2 ? 1 : 1 - s, 100 + k));
-    end
-  join
-  if (status[1] !== 1'b1) tb_error($sformatf("socket 1: STATUS %h in the first cycle after a bridge-only reset, expected isolated", status));
-  if (status[6:4] !== 3'b000) tb_error($sformatf("socket 1: STATUS %h shows the link up while isolated", status));
+  for (int k = 0; k < 4; k++) begin
+    int s;
+    int waited;
+    s = k < 3 ? r : o;
+    waited = 0;
+    do begin
+      probe[k] = k == 1 || k == 2 ? probe[k-1] + 1 : 0;
+      while (probe[k] < REQUESTERS && (agent(s, probe[k]).miss.size() != 0 || agent(s, probe[k]).wb.size() != 0))
+        probe[k]++;
+      if (probe[k] == REQUESTERS) begin
+        @(posedge clk);
+        if (k == 0) probe_waited = 1;
+      end
+      if (++waited > 5000) $fatal(1, "socket %0d: no idle agent after the bridge-only reset", s);
+    end while (probe[k] == REQUESTERS);
+    probe_errors[k] = agent(s, probe[k]).error_done;
+    probe_done[k] = agent(s, probe[k]).misses_done;
+    script(s, probe[k], k == 2, shared_line(k == 0 ? o : r, 100 + k));
+  end
+  wait (release_done[r]);
+  status = release_data[r];
+  if (status[1] !== 1'b1)
+    tb_error($sformatf("socket %0d: STATUS %h in the first cycle after a bridge-only reset, expected isolated", r, status));
+  if (status[6:4] !== {2'b00, link_up[r]})
+    tb_error($sformatf("socket %0d: STATUS %h in the first cycle after a bridge-only reset, link_up field is not phy_link_up %b", r,
+                       status, link_up[r]));
   run_script("accesses while isolated");
+  check_first_cycles(r, "the bridge-only reset", probe_waited || requests_queued ? -1 : probe[0]);
   for (int k = 0; k < 4; k++)
-    if (agent(k < 3 ? 1 : 0, probe[k]).error_done != probe_errors[k] + 1 ||
-        agent(k < 3 ? 1 : 0, probe[k]).misses_done != probe_done[k])
+    if (agent(k < 3 ? r : o, probe[k]).error_done != probe_errors[k] + 1 ||
+        agent(k < 3 ? r : o, probe[k]).misses_done != probe_done[k])
       tb_error($sformatf("agent %0d/%0d: access %0d after the bridge-only reset did not end with an error",
-                         k < 3 ? 1 : 0, probe[k], k));
-  expect_reg(1, 12'h040, 32'h0F0, 32'h080, "ERR_STATUS after a bridge-only reset");
-  apb_read(1, 12'h044, first);
+                         k < 3 ? r : o, probe[k], k));
+  expect_reg(r, 12'h040, 32'h0F0, 32'h080, "ERR_STATUS after a bridge-only reset");
+  apb_read(r, 12'h044, first);
   if (first[31] !== 1'b1 || first[3:0] !== ERR_ISOLATED)
-    tb_error($sformatf("socket 1: ERR_FIRST %h, expected ERR_ISOLATED", first));
-  if (irq[1] !== 1'b1) tb_error("socket 1: irq low while isolated");
-  apb_read(0, 12'h010, status);
-  apb_read(0, 12'h040, errors);
-  if (status[8] !== 1'b1 || errors[ERR_LINK_DOWN] !== 1'b1 || irq[0] !== 1'b1)
-    tb_error($sformatf("socket 0: STATUS %h ERR_STATUS %h irq %b after its peer's reset, expected link 0 fatal and ERR_LINK_DOWN",
-                       status, errors, irq[0]));
+    tb_error($sformatf("socket %0d: ERR_FIRST %h, expected ERR_ISOLATED", r, first));
+  if (irq[r] !== 1'b1) tb_error($sformatf("socket %0d: irq low while isolated", r));
+  apb_read(o, 12'h010, status);
+  apb_read(o, 12'h040, errors);
+  if (status[8] !== 1'b1 || errors[ERR_LINK_DOWN] !== 1'b1 || irq[o] !== 1'b1)
+    tb_error($sformatf("socket %0d: STATUS %h ERR_STATUS %h irq %b after its peer's reset, expected link 0 fatal and ERR_LINK_DOWN",
+                       o, status, errors, irq[o]));
 
-  // The PHY trains again, and both transmitters must stay off. Socket 1
-  // may still hold copies of socket 0 lines that were granted while the
-  // link fell, so socket 0 now stores only to lines socket 1 never read.
+  // The PHY trains again, and both transmitters must stay off. The running
+  // socket stores to its own lines that the isolated socket may still hold,
+  // which the lost-link rule allows.
   u_phy01.down = 0;
   u_phy10.down = 0;
   for (int k = 0; k < SOCKETS; k++) link_up[k] = 1;
   begin
     line_addr_t pool[SOCKETS][$];
-    line_addr_t fresh[$];
     for (int s = 0; s < SOCKETS; s++) for (int k = 0; k < 24; k++) pool[s].push_back(shared_line(s, k));
-    for (int k = 0; k < 24; k++) fresh.push_back(shared_line(0, 200 + k));
-    random_traffic(0, 0, 8, fresh, 100, 300, 30);
-    random_traffic(0, 8, 8, pool[1], 100, 0, 30);
-    random_traffic(1, 0, 8, pool[1], 100, 300, 30);
-    random_traffic(1, 8, 8, pool[0], 100, 0, 30);
+    for (int s = 0; s < SOCKETS; s++) begin
+      random_traffic(s, 0, 8, pool[s], 100, 300, 30);
+      random_traffic(s, 8, 8, pool[1-s], 100, 0, 30);
+    end
   end
   wait_idle(tb_cfg::drain_limit, "traffic while isolated");
   repeat (400) @(posedge clk);
   for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
   show_error_log();
+  $display("reset_bridge_alone: %0d reads of stale copies unchecked, %0d reads given the memory value", ref_model.stale_reads,
+           ref_model.relaxed_reads);
 
   // platform reset
   for (int k = 0; k < SOCKETS; k++) link_quiet[k] = 0;
   tb_cfg::errors_allowed = 0;
   tb_cfg::poison_allowed = 0;
+  read_at_release = 1;
   do_reset(1, 20);
-  fork
-    expect_reg(0, 12'h010, 32'h2, 32'h0, "STATUS in the first cycle after a platform reset");
-    expect_reg(1, 12'h010, 32'h2, 32'h0, "STATUS in the first cycle after a platform reset");
-  join
   script(0, 0, 1, home_line(0, 2100));
   script(1, 0, 1, home_line(1, 2100));
+  wait (release_done[0] && release_done[1]);
+  for (int s = 0; s < SOCKETS; s++)
+    if (release_data[s] !== ID_VALUE)
+      tb_error($sformatf("socket %0d: ID read across the platform reset release gave %h", s, release_data[s]));
+  expect_reg(0, 12'h010, 32'h2, 32'h0, "STATUS after a platform reset");
+  expect_reg(1, 12'h010, 32'h2, 32'h0, "STATUS after a platform reset");
+  for (int s = 0; s < SOCKETS; s++) check_first_cycles(s, "the platform reset", -1);
   bring_up();
   split_traffic(300, -1);
   repeat (cycles) @(posedge clk);
@@ -686,42 +731,13 @@ task automatic test_reset_bridge_alone(input int cycles);
 endtask
 
 // LINK DOWN
-// A fatal link error ends coherence across the link (interface specification,
-// section Fatal link error and drain). From the fall on, every socket is
-// checked by a reference model of its own that starts from the shared one and
-// sees only its own caches and home agent. Copies on the far side of the lost
-// link are then never holders of a local line, and local stores never reach
-// them.
-tb_ref_model socket_model[SOCKETS];
+// The reference model applies the lost-link rule from the fall on, so the
+// test checks the local requests that follow it through the shared model.
 bit held_by_lost[SOCKETS][line_addr_t];  // lines homed on the socket that the other socket held at the fall
 
-function automatic void split_reference_model();
-  socket_t home;
-  for (int s = 0; s < SOCKETS; s++) begin
-    socket_model[s] = new();
-    held_by_lost[s].delete();
-    foreach (ref_model.value[line]) socket_model[s].value[line] = ref_model.value[line];
-  end
-  foreach (ref_model.holder[line]) begin
-    void'(tb_decode(line, home));
-    foreach (ref_model.holder[line][who]) begin
-      socket_model[who / REQUESTERS].holder[line][who] = ref_model.holder[line][who];
-      if (who / REQUESTERS != int'(home)) held_by_lost[int'(home)][line] = 1;
-    end
-  end
-  for (int s = 0; s < SOCKETS; s++) begin
-    fabric[s].ref_model = socket_model[s];
-    fabric[s].home.ref_model = socket_model[s];
-    for (int a = 0; a < REQUESTERS; a++) agent(s, a).ref_model = socket_model[s];
-  end
-endfunction
-
-function automatic void join_reference_model();
-  for (int s = 0; s < SOCKETS; s++) begin
-    fabric[s].ref_model = ref_model;
-    fabric[s].home.ref_model = ref_model;
-    for (int a = 0; a < REQUESTERS; a++) agent(s, a).ref_model = ref_model;
-  end
+function automatic void note_held_by_lost();
+  for (int s = 0; s < SOCKETS; s++) held_by_lost[s].delete();
+  foreach (ref_model.relaxed[line]) held_by_lost[ref_model.home_of(line)][line] = 1;
 endfunction
 
 function automatic line_addr_t private_line(int home, int k);
@@ -765,9 +781,9 @@ task automatic test_link_down_drain(input int cycles);
   u_phy01.down = 1;
   u_phy10.down = 1;
   stop_traffic();
-  split_reference_model();
   $display("[%0d] link_down_drain: link 0 down", tb_cfg::now);
   @(negedge clk);
+  note_held_by_lost();
 
   // A flit may still leave in the cycle in which the fall is seen.
   for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 1;
@@ -816,7 +832,7 @@ task automatic test_link_down_drain(input int cycles);
   // checks stay on for those lines before their next local write.
   tb_cfg::errors_allowed = 0;
   tb_cfg::poison_allowed = 0;
-  for (int s = 0; s < SOCKETS; s++) reads_before[s] = socket_model[s].reads_checked;
+  for (int s = 0; s < SOCKETS; s++) reads_before[s] = ref_model.reads_at[s];
 
   // Lines that the lost socket held at the fall are stored by one local
   // agent and then loaded by another. The lost socket may still hold them.
@@ -853,24 +869,21 @@ task automatic test_link_down_drain(input int cycles);
   wait_idle(tb_cfg::drain_limit, "local traffic after link down");
   repeat (400) @(posedge clk);
 
-  // Memory must hold the last written value of every clean line, except a
-  // line that the lost socket held and that no local agent wrote since.
+  // Memory must hold the last written value of every line that the model
+  // still vouches for.
   memory_checked = 0;
-  for (int s = 0; s < SOCKETS; s++)
-    foreach (socket_model[s].value[line]) begin
-      if (!homed_here(s, line) || socket_model[s].dirty_somewhere(line)) continue;
-      if (held_by_lost[s].exists(line) && ref_model.value.exists(line) &&
-          socket_model[s].value[line] === ref_model.value[line])
-        continue;
-      memory_checked++;
-      if (fabric[s].home.read_memory(line) !== socket_model[s].value[line])
-        tb_error($sformatf("line %h: memory at socket %0d differs from the last written value after link down", line, s));
-    end
-  $display("link_down_drain: %0d and %0d reads checked after link down, %0d lines checked in memory",
-           socket_model[0].reads_checked - reads_before[0], socket_model[1].reads_checked - reads_before[1],
+  foreach (ref_model.value[line]) begin
+    if (!ref_model.memory_known(line)) continue;
+    memory_checked++;
+    if (fabric[ref_model.home_of(line)].home.read_memory(line) !== ref_model.value[line])
+      tb_error($sformatf("line %h: memory at socket %0d differs from the last written value after link down", line,
+                         ref_model.home_of(line)));
+  end
+  $display("link_down_drain: %0d and %0d reads checked after link down, %0d given the memory value, %0d lines checked in memory",
+           ref_model.reads_at[0] - reads_before[0], ref_model.reads_at[1] - reads_before[1], ref_model.relaxed_reads,
            memory_checked);
   for (int s = 0; s < SOCKETS; s++)
-    if (socket_model[s].reads_checked == reads_before[s])
+    if (ref_model.reads_at[s] == reads_before[s])
       tb_error($sformatf("link_down_drain: no read checked at socket %0d after link down", s));
   for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
 
@@ -878,11 +891,140 @@ task automatic test_link_down_drain(input int cycles);
   u_phy01.down = 0;
   u_phy10.down = 0;
   for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 0;
-  join_reference_model();
   do_reset(1, 20);
   bring_up();
   split_traffic(300, -1);
   repeat (cycles) @(posedge clk);
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "traffic after the platform reset");
+endtask
+
+// LINK DOWN WITH A FULL SEND QUEUE
+// Socket 1 reads lines homed at socket 0 as fast as it can, so the home agent
+// of socket 0 feeds read data toward the link, and socket 0 reads a few lines
+// of socket 1. The PHY then loses every flit of socket 0, no ack comes back,
+// the replay buffer fills and the read data backs up in the bridge. The link
+// falls once socket 0 has sent no new sequenced flit for FullCycles cycles
+// with at least FullBacklog lines of read data from its home agent not yet
+// sent. The depth of the inbound send queue is not in the specification, so
+// the backlog is the measure of a full queue.
+localparam int FullCycles = 32;
+localparam int FullBacklog = 16;  // lines of read data waiting in socket 0's bridge
+
+longint home_data_beats;  // read data beats from socket 0's home agent to its bridge
+
+always @(posedge clk) begin
+  fab_dat_t dat;
+  dat = fab_dat_t'(dat_in[0]);
+  if (!rst_n) home_data_beats = 0;
+  else if (dat_in_valid[0] === 1'b1 && dat.op == FDAT_DATA && dat.src == NODE_HOME_BASE) home_data_beats++;
+end
+
+task automatic test_link_down_send_full(input int cycles);
+  line_addr_t pool[$];
+  longint open;
+  longint open_remote;
+  longint errors_before;
+  longint errors_after;
+  longint start;
+  longint backlog;
+  longint reads_before;
+  int full;
+  int waited;
+  int seq_seen;
+
+  for (int a = 0; a < REQUESTERS; a++) begin
+    pool.delete();
+    for (int j = 0; j < 4096; j++) pool.push_back(home_line(0, 65536 + j * REQUESTERS + a));
+    agent(1, a).pool = pool;
+    agent(1, a).sequential = 1;
+    agent(1, a).cursor = 0;
+    agent(1, a).issue_pm = 1000;
+    agent(1, a).store_pm = 0;
+    agent(1, a).max_out = 8;
+    agent(1, a).capacity = 16;
+    agent(1, a).budget = -1;
+  end
+  pool.delete();
+  for (int k = 0; k < 64; k++) pool.push_back(home_line(1, 12000 + k));
+  random_traffic(0, 0, 4, pool, 200, 0, -1);
+  repeat (cycles) @(posedge clk);
+
+  tb_cfg::errors_allowed = 1;
+  tb_cfg::poison_allowed = 1;
+  u_phy01.mute = 1;
+  $display("[%0d] link_down_send_full: socket 0 flits lost from now", tb_cfg::now);
+  full = 0;
+  backlog = 0;
+  waited = 0;
+  seq_seen = u_mon01.next_seq;
+  while (full < FullCycles || backlog < FullBacklog) begin
+    @(posedge clk);
+    waited++;
+    backlog = (home_data_beats - u_mon01.data_first) / 2;
+    if (u_mon01.next_seq == seq_seen) full++;
+    else full = 0;
+    seq_seen = u_mon01.next_seq;
+    if (waited > 600) break;
+  end
+  $display("[%0d] link_down_send_full: transmitter blocked for %0d cycles, %0d lines of read data waiting in the bridge, %0d DAT beats held in the fabric, %0d cycles after the loss began",
+           tb_cfg::now, full, backlog, fabric[0].dat_queue.size(), waited);
+  if (full < FullCycles || backlog < FullBacklog)
+    tb_error("link_down_send_full: the send path toward the link never filled, the fall would test nothing");
+
+  @(negedge clk);
+  for (int s = 0; s < SOCKETS; s++) link_up[s] = 0;
+  u_phy01.down = 1;
+  u_phy10.down = 1;
+  u_phy01.mute = 0;
+  stop_traffic();
+  @(negedge clk);
+  for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 1;
+
+  open = 0;
+  open_remote = 0;
+  errors_before = 0;
+  for (int s = 0; s < SOCKETS; s++)
+    for (int a = 0; a < REQUESTERS; a++) begin
+      open += agent(s, a).miss.size();
+      if (s == 1) open_remote += agent(s, a).miss.size();
+      errors_before += agent(s, a).error_done;
+    end
+  start = tb_cfg::now;
+  wait_idle(tb_cfg::drain_limit, "drain after link down with a full send queue");
+  errors_after = -errors_before;
+  for (int s = 0; s < SOCKETS; s++) for (int a = 0; a < REQUESTERS; a++) errors_after += agent(s, a).error_done;
+  $display("link_down_send_full: %0d requests open at link down, %0d ended with an error, all done in %0d cycles",
+           open, errors_after, tb_cfg::now - start);
+  if (open_remote == 0) tb_error("link_down_send_full: socket 1 had no read open at link down");
+  for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
+
+  // Socket 0 still serves its own agents, and socket 1's requests for
+  // socket 0 lines end with an error.
+  tb_cfg::errors_allowed = 0;
+  tb_cfg::poison_allowed = 0;
+  reads_before = ref_model.reads_checked;
+  for (int a = 0; a < 4; a++) script(0, a, a % 2, home_line(0, 200000 + a));
+  run_script("local requests after link down");
+  if (ref_model.reads_checked == reads_before) tb_error("link_down_send_full: no local read checked after link down");
+  tb_cfg::errors_allowed = 1;
+  tb_cfg::poison_allowed = 1;
+  errors_before = agent(1, 0).error_done;
+  script(1, 0, 0, home_line(0, 200100));
+  run_script("remote request after link down");
+  if (agent(1, 0).error_done != errors_before + 1)
+    tb_error("link_down_send_full: a request for a line across the dead link did not end with an error");
+  tb_cfg::errors_allowed = 0;
+  tb_cfg::poison_allowed = 0;
+
+  // recovery
+  u_phy01.down = 0;
+  u_phy10.down = 0;
+  for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 0;
+  do_reset(1, 20);
+  bring_up();
+  split_traffic(300, -1);
+  repeat (2000) @(posedge clk);
   stop_traffic();
   wait_idle(tb_cfg::drain_limit, "traffic after the platform reset");
 endtask
@@ -916,7 +1058,10 @@ task automatic test_regs();
   end
 
   // reset values, read from the first cycle after a platform reset
+  // STATUS shows phy_link_up as it is at the read, so it must not change then.
+  link_up_delay = -1;
   do_reset(1, 10);
+  link_up_delay = -2;
   for (int s = 0; s < SOCKETS; s++) begin
     apb_read(s, 12'h010, value);
     if (value[0] !== 1'b0 || value[1] !== 1'b0 || value[6:4] !== {2'b00, link_up[s]} || value[10:8] !== 3'b000 ||

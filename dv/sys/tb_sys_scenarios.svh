@@ -286,7 +286,7 @@ task automatic test_class_out_of_credit(input int cycles);
 endtask
 
 task automatic test_platform_reset_traffic(input int cycles);
-  logic [31:0] value[SOCKETS];
+  longint errors[SOCKETS];
   begin
     line_addr_t pool[$];
     mix_pool(pool, 24);
@@ -294,15 +294,26 @@ task automatic test_platform_reset_traffic(input int cycles);
     random_traffic(1, 0, REQUESTERS, pool, 300, 300, -1);
   end
   repeat (cycles) @(posedge clk);
+
+  // The address map is not programmed yet, so the first request of each
+  // socket, sent as soon as its credit allows, must end with an error.
+  read_at_release = 1;
   do_reset(1, 20);
-  script(0, 0, 1, home_line(0, 2000));
-  script(1, 0, 1, home_line(1, 2000));
-  fork
-    apb_read(0, 12'h000, value[0]);
-    apb_read(1, 12'h000, value[1]);
-  join
+  for (int s = 0; s < SOCKETS; s++) begin
+    errors[s] = agent(s, 0).error_done;
+    script(s, 0, 0, unmapped_line(10 + s));
+    script(s, 1, 1, home_line(s, 2000));
+  end
+  wait (release_done[0] && release_done[1]);
   for (int s = 0; s < SOCKETS; s++)
-    if (value[s] !== ID_VALUE) tb_error($sformatf("socket %0d: ID read in the first cycle after reset gave %h", s, value[s]));
+    if (release_data[s] !== ID_VALUE)
+      tb_error($sformatf("socket %0d: ID read across the reset release gave %h", s, release_data[s]));
+  run_script("accesses right after the reset");
+  for (int s = 0; s < SOCKETS; s++) begin
+    check_first_cycles(s, "the platform reset", 0);
+    if (agent(s, 0).error_done != errors[s] + 1)
+      tb_error($sformatf("agent %0d/0: the request before the map was programmed did not end with an error", s));
+  end
   bring_up();
   test_random_mix(cycles);
 endtask
@@ -553,8 +564,11 @@ initial begin
   if ($value$plusargs("max_errors=%d", tb_cfg::max_errors)) ;
   if ($value$plusargs("trace_line=%h", tb_cfg::trace_line)) ;
   if ($value$plusargs("flit_trace=%d", flit_trace)) ;
+  if ($value$plusargs("link_up_delay=%d", link_up_delay)) ;
+  if ($value$plusargs("phy_noise=%d", noise_pm)) ;
   if (tb_phy_cfg::latency < 2 || tb_phy_cfg::latency > PHY_LATENCY_MAX) $fatal(1, "PHY latency out of range");
   tb_rng::seed(longint'(seed));
+  noise_state ^= longint'(seed) * 64'h9E37_79B9_7F4A_7C15;
   default_map();
   if ($value$plusargs("quantum=%d", quantum)) ;
   if ($value$plusargs("backpressure=%d", backpressure))
@@ -612,8 +626,10 @@ end
 `SYS_TEST("replay_sleep_entry", test_replay_sleep_entry())
 `SYS_TEST("pm_handshake_crc", test_pm_handshake_crc())
 `SYS_TEST("lost_last_flit", test_lost_last_flit())
-`SYS_TEST("reset_bridge_alone", test_reset_bridge_alone(test_cycles))
+`SYS_TESTS({"reset_bridge_alone", "reset_bridge_alone_6", "reset_bridge_alone_8"}, test_reset_bridge_alone(1, test_cycles))
+`SYS_TEST("reset_bridge_alone_0", test_reset_bridge_alone(0, test_cycles))
 `SYS_TEST("link_down_drain", test_link_down_drain(test_cycles))
+`SYS_TEST("link_down_send_full", test_link_down_send_full(test_cycles))
 `SYS_TEST("regs", test_regs())
 `SYS_TEST("retention_wake", test_retention_wake())
 `SYS_TEST("split_mix", test_split_mix(test_cycles))

@@ -28,18 +28,49 @@ endfunction
 int quantum = 0;  // 0 keeps the reset value of ROTATE_QUANTUM
 bit checkers_off = 0;
 
+bit read_at_release = 0;  // the next reset ends with an APB read of ID at each socket
+int link_up_delay = -2;  // cycles with phy_link_up low after reset, -1 high through reset, -2 drawn at each reset
+
+// The PHY drops the beats in flight at a reset. phy_link_up either stays high
+// through the reset or rises at both ends in the same cycle, up to 8 cycles
+// after it.
 task automatic do_reset(input bit platform, input int cycles);
+  int delay;
+  delay = link_up_delay;
+  if (delay == -2) delay = noise_next() % 4 == 0 ? -1 : noise_next() % 2 == 0 ? 0 : 1 + int'(noise_next() % 8);
   fabric_run = 0;
   rst_platform = platform;
-  rst_n = 0;
+  rst_n <= 0;
+  u_phy01.down = 1;
+  u_phy10.down = 1;
   for (int s = 0; s < SOCKETS; s++) begin
     fabric[s].reset();
-    link_up[s] = 1;
+    link_up[s] = delay < 0;
   end
-  if (platform) ref_model.reset_all();
-  repeat (cycles) @(posedge clk);
-  rst_n <= 1;
+  if (platform) begin
+    ref_model.reset_all();
+    for (int s = 0; s < SOCKETS; s++) isolated[s] = 0;
+  end
+  repeat (cycles - 1) @(posedge clk);
+  releasing <= 1;
   fabric_run = 1;
+  if (read_at_release) for (int s = 0; s < SOCKETS; s++) release_read_setup(s, 12'h000);
+  @(posedge clk);
+  rst_n <= 1;
+  releasing <= 0;
+  if (read_at_release) for (int s = 0; s < SOCKETS; s++) release_read_access(s);
+  read_at_release = 0;
+  u_phy01.down = 0;
+  u_phy10.down = 0;
+  if (delay == 0) for (int s = 0; s < SOCKETS; s++) link_up[s] = 1;
+  else if (delay > 0)
+    fork
+      begin
+        repeat (delay) @(posedge clk);
+        @(negedge clk);
+        for (int s = 0; s < SOCKETS; s++) link_up[s] = 1;
+      end
+    join_none
 endtask
 
 // The filter clears its 2048 rows after reset and grants no link REQ credits
@@ -116,6 +147,15 @@ initial begin
       if (!agent(s, a).idle() || agent(s, a).script.size() != 0 || agent(s, a).budget != 0)
         $display("agent %0d/%0d: %0d misses open, %0d writebacks, %0d script ops, budget %0d", s, a,
                  agent(s, a).miss.size(), agent(s, a).wb.size(), agent(s, a).script.size(), agent(s, a).budget);
+  for (int s = 0; s < SOCKETS; s++) begin
+    int phases[3];
+    phases = '{0, 0, 0};
+    foreach (fabric[s].home.ctx[tag]) phases[fabric[s].home.ctx[tag].phase]++;
+    $display("socket %0d fabric: home %0d waiting, %0d snooping, %0d waiting for CompAck, %0d for writeback data, %0d WbGo to send; %0d snoops open; to the bridge %0d SNP, %0d RSP, %0d DAT queued with %0d, %0d, %0d credits",
+             s, fabric[s].home.waiting.size(), phases[HOME_SNOOP], phases[HOME_ACK], phases[HOME_WB],
+             fabric[s].home.goes.size(), fabric[s].combine.size(), fabric[s].snp_queue.size(), fabric[s].rsp_queue.size(),
+             fabric[s].dat_queue.size(), fabric[s].snp_credit, fabric[s].rsp_credit, fabric[s].dat_credit);
+  end
   show_link_summary();
   show_error_log();
   $fatal(1, "[%0d] %s: not idle after %0d cycles", tb_cfg::now, hang_what, hang_limit);
@@ -187,6 +227,9 @@ task automatic finish_test(input int drain_limit);
              fabric[s].bridge_requests, fabric[s].bridge_snoops);
   end
   show_link_summary();
+  for (int s = 0; s < SOCKETS; s++)
+    $display("socket %0d receive lanes: %0d noise beats, %0d resets with a beat in the first cycle after, %0d with phy_link_up high in it",
+             s, noise_beats[s], first_cycle_beats[s], link_up_first_cycle[s]);
   show_error_log();
   $display("reference model: %0d reads checked, %0d state checks", ref_model.reads_checked, ref_model.state_checks);
   if (ref_model.reads_checked == 0) tb_error("no read was checked");
@@ -198,6 +241,7 @@ task automatic finish_test(input int drain_limit);
     if (fabric[s].snoop_txn_deviations != 0)
       tb_error($sformatf("socket %0d: bridge snoop req_txn check failed %0d times", s, fabric[s].snoop_txn_deviations));
   end
+  $display("%0d cycles with the fabric running", tb_cfg::now);
   if (tb_cfg::errors != 0) $fatal(1, "%0d testbench errors", tb_cfg::errors);
   if (checkers_off) $fatal(1, "no verdict, the RTL checkers were switched off");
   $display("TEST PASSED");
