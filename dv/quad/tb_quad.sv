@@ -125,6 +125,7 @@ module tb_quad;
   int probe_requests[SOCKETS][LINKS][PROBES];
   int probe_back_invalidations[SOCKETS][LINKS][PROBES];
   int phy_spread = 0;  // +phy_spread=N gives the directions latencies from L to L + N
+  int phy_latency_set[SOCKETS][LINKS] = '{default: 0};  // per direction, 0 keeps the latency
 
   // PHY outputs by transmitting socket and link, wired to the receivers.
   logic phy_out_valid[SOCKETS][LINKS];
@@ -260,6 +261,9 @@ module tb_quad;
         wait (ref_model != null);
         if (phy_spread != 0) u_phy.latency = tb_phy_cfg::latency + ((s * LINKS + l) * 7) % (phy_spread + 1);
       end
+
+      // The PHY model takes a new latency only while its link is down.
+      always @(negedge clk) if (u_phy.down && phy_latency_set[s][l] != 0) u_phy.latency = phy_latency_set[s][l];
 
       always @(negedge clk) begin
         for (int v = 0; v < VCS; v++) begin

@@ -261,6 +261,8 @@ endtask
 `include "tb_quad_flows.svh"
 `include "tb_quad_races.svh"
 `include "tb_quad_random.svh"
+`include "tb_quad_headers.svh"
+`include "tb_quad_link_fall.svh"
 
 // TEST SELECTION
 // Every test body runs in an initial process of its own, started once
@@ -340,3 +342,5 @@ end
 `QUAD_TEST("random_bit_errors", test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))
 `QUAD_TEST("random_reset", test_random_reset(test_cycles))
+`QUAD_TEST("xsnp_three_holders_fall", test_xsnp_three_holders_fall())
+`QUAD_TEST("bi_three_holders_fall", test_bi_three_holders_fall())
