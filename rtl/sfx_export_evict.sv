@@ -27,6 +27,8 @@ module sfx_export_evict
     output logic [EVICTION_ENTRIES-1:0] answered,  // all holders answered
     output logic [EVICTION_ENTRIES-1:0] lendable,  // dirty data not yet written back
     output logic [EVICTION_ENTRIES-1:0] lent,  // data already taken by a snoop
+    output logic [EVICTION_ENTRIES-1:0] snooping,  // still collecting answers
+    output presence_t owed[EVICTION_ENTRIES],  // holders whose answer is still due
 
     // A WAITING HOME-AGENT SNOOP
     input logic                     take_valid,
@@ -40,10 +42,10 @@ module sfx_export_evict
     output link_msg_t snoop,
     input  logic      rsp_valid,    // already decoded to this pool
     /* verilator lint_off UNUSEDSIGNAL */
-    input  link_msg_t rsp,          // destination tag only
+    input  link_msg_t rsp,          // socket and destination tag only
     output logic      rsp_ok,
     input  logic      data_valid,
-    input  link_dat_t data,         // tag, beat and meta only
+    input  link_dat_t data,         // socket, tag, beat and meta only
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      data_ok,
 
@@ -67,8 +69,6 @@ module sfx_export_evict
     output logic [EVICT_INDEX_W-1:0] release_index
 );
 
-  localparam int PENDING_W = 2;
-
   typedef enum logic [3:0] {
     EV_FREE,
     EV_SNOOP,
@@ -86,8 +86,7 @@ module sfx_export_evict
     evict_state_e state;
     line_addr_t addr;
     presence_t send_mask;
-    presence_t sent_mask;
-    logic [PENDING_W-1:0] pending;
+    presence_t owed;  // holders whose answer is still due
     logic beat0;
     logic dirty;
     logic taken;  // data lent to a waiting snoop, nothing is written back
@@ -101,6 +100,10 @@ module sfx_export_evict
 
   function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
     return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
+  endfunction
+
+  function automatic logic [SOCKET_W-1:0] remote_index(socket_t s, socket_t self);
+    return SOCKET_W'((s - self - 1'b1) & SOCKET_W'(SOCKETS - 1));
   endfunction
 
   // An entry whose data was lent while its WbReq waits at the home frees
@@ -168,6 +171,8 @@ module sfx_export_evict
       addr[v] = entry_q[v].addr;
       answered[v] = entry_q[v].state != EV_FREE && entry_q[v].state != EV_SNOOP;
       lent[v] = entry_q[v].taken;
+      snooping[v] = entry_q[v].state == EV_SNOOP;
+      owed[v] = entry_q[v].owed;
       lendable[v] = entry_q[v].dirty && !entry_q[v].taken &&
                     (entry_q[v].state == EV_WB_REQ || entry_q[v].state == EV_GO_WAIT);
       snoop_want[v] = entry_q[v].state == EV_SNOOP && |entry_q[v].send_mask;
@@ -225,6 +230,8 @@ module sfx_export_evict
   tag_t data_tag;
   tag_t go_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [SOCKET_W-1:0] rsp_remote;
+  logic [SOCKET_W-1:0] data_remote;
 
   always_comb begin
     snoop_valid   = snoop_found;
@@ -241,10 +248,14 @@ module sfx_export_evict
   assign rsp_tag = rsp.dst_tag;
   assign data_tag = data.tag;
   assign go_tag = tag_t'(go.tag);
+  assign rsp_remote = remote_index(rsp.socket, socket_id);
+  assign data_remote = remote_index(data.socket, socket_id);
+
+  // an answer is taken only from a holder that still owes it
   assign rsp_ok   = rsp_valid && entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
-                    entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].pending != '0;
+                    entry_q[rsp_tag.index[EVICT_INDEX_W-1:0]].owed[rsp_remote];
   assign data_ok  = data_valid && entry_q[data_tag.index[EVICT_INDEX_W-1:0]].state == EV_SNOOP &&
-                    entry_q[data_tag.index[EVICT_INDEX_W-1:0]].pending != '0 &&
+                    entry_q[data_tag.index[EVICT_INDEX_W-1:0]].owed[data_remote] &&
                     data.beat == entry_q[data_tag.index[EVICT_INDEX_W-1:0]].beat0;
   assign go_ok    = go_valid && go.op == FRSP_WB_GO &&
                     (entry_q[go_tag.index[EVICT_INDEX_W-1:0]].state == EV_GO_WAIT ||
@@ -328,9 +339,7 @@ module sfx_export_evict
     create_load = '0;
     go_load     = '0;
     for (int v = 0; v < EVICTION_ENTRIES; v++) begin
-      logic [PENDING_W-1:0] pending;
       entry_d[v] = entry_q[v];
-      pending = entry_q[v].pending;
 
       unique case (entry_q[v].state)
         EV_FREE: begin
@@ -338,8 +347,7 @@ module sfx_export_evict
             create_load[v]         = 1'b1;
             entry_d[v].state       = EV_SNOOP;
             entry_d[v].send_mask   = create_entry.presence;
-            entry_d[v].sent_mask   = '0;
-            entry_d[v].pending     = '0;
+            entry_d[v].owed        = '0;
             entry_d[v].beat0       = 1'b0;
             entry_d[v].dirty       = 1'b0;
             entry_d[v].taken       = 1'b0;
@@ -351,30 +359,26 @@ module sfx_export_evict
         EV_SNOOP: begin
           if (snoop_valid && snoop_ready && snoop_index == EVICT_INDEX_W'(v)) begin
             entry_d[v].send_mask[snoop_remote] = 1'b0;
-            entry_d[v].sent_mask[snoop_remote] = 1'b1;
-            pending = pending + 1'b1;
+            entry_d[v].owed[snoop_remote]      = 1'b1;
           end
           if (rsp_ok && rsp_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
-            pending = pending - 1'b1;
+            entry_d[v].owed[rsp_remote] = 1'b0;
           end
           if (data_ok && data_tag.index[EVICT_INDEX_W-1:0] == EVICT_INDEX_W'(v)) begin
             entry_d[v].beat0 = 1'b1;
             if (data.beat) begin
-              pending = pending - 1'b1;
+              entry_d[v].owed[data_remote] = 1'b0;
               entry_d[v].dirty = data.meta != DMETA_POISON;
             end
           end
-          // holders behind a link that went down are not waited for
+          // a holder behind a link that went down is not waited for, the others still are
           for (int j = 0; j < PRESENCE_W; j++) begin
             if (!socket_usable[holder_socket(SOCKET_W'(j), socket_id)]) begin
               entry_d[v].send_mask[j] = 1'b0;
-              if (entry_q[v].sent_mask[j]) begin
-                pending = '0;
-              end
+              entry_d[v].owed[j] = 1'b0;
             end
           end
-          entry_d[v].pending = pending;
-          if (entry_d[v].send_mask == '0 && pending == '0) begin
+          if (entry_d[v].send_mask == '0 && entry_d[v].owed == '0) begin
             entry_d[v].state = entry_d[v].dirty ? EV_WB_REQ : EV_DONE;
           end
         end
@@ -440,6 +444,7 @@ module sfx_export_evict
     for (int v = 0; v < EVICTION_ENTRIES; v++) begin
       if (!rst_n) begin
         entry_q[v].state <= EV_FREE;
+        entry_q[v].owed  <= '0;
       end else begin
         entry_q[v] <= entry_d[v];
         if (create_load[v]) begin

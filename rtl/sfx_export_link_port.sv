@@ -21,6 +21,10 @@ module sfx_export_link_port
     return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
   endfunction
 
+  function automatic logic [SOCKET_W-1:0] remote_index(socket_t s, socket_t self);
+    return SOCKET_W'((s - self - 1'b1) & SOCKET_W'(SOCKETS - 1));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // SNOOPS
   // ---------------------------------------------------------------------------
@@ -73,14 +77,20 @@ module sfx_export_link_port
   // ---------------------------------------------------------------------------
   // RESPONSES FROM THE HOLDERS
   // ---------------------------------------------------------------------------
-  tag_t rsp_tag;
-  tag_t dat_tag;
+  tag_t                rsp_tag;
+  tag_t                dat_tag;
+  logic [SOCKET_W-1:0] rsp_remote;
+  logic [SOCKET_W-1:0] dat_remote;
+  logic [SOCKET_W-1:0] self_data_remote;
 
   assign link_rsp_in.ready     = 1'b1;
   assign link_dat_in.ready     = 1'b1;
   assign self_snoop_data.ready = 1'b1;
   assign rsp_tag               = link_rsp_in.data.dst_tag;
   assign dat_tag               = link_dat_in.data.tag;
+  assign rsp_remote            = remote_index(link_rsp_in.data.socket, socket_id);
+  assign dat_remote            = remote_index(link_dat_in.data.socket, socket_id);
+  assign self_data_remote      = remote_index(self_snoop_data.data.socket, socket_id);
 
   always_comb begin
     side.rsp_valid = 1'b0;
@@ -93,8 +103,9 @@ module sfx_export_link_port
       side.rsp_valid = 1'b1;
       side.rsp_index = CTX_W'(IN_ENTRIES) + CTX_W'(rsp_tag.index);
     end
+    // an answer is taken only from a holder that still owes it
     side.rsp_valid = side.rsp_valid && ctx.ctx[side.rsp_index].state == CX_SNOOP &&
-        ctx.ctx[side.rsp_index].pending != '0 &&
+        ctx.ctx[side.rsp_index].owed[rsp_remote] &&
         (link_rsp_in.data.op == OP_W'(LRSP_SNP_I) ||
          link_rsp_in.data.op == OP_W'(LRSP_SNP_S) ||
          link_rsp_in.data.op == OP_W'(LRSP_SNP_POISON));
@@ -103,13 +114,13 @@ module sfx_export_link_port
     side.dat_index = CTX_W'(IN_ENTRIES) + CTX_W'(dat_tag.index);
     side.dat_valid = link_dat_in.valid && dat_tag.space == TAG_SNP &&
         int'(dat_tag.index) < FOREIGN_ENTRIES &&
-        ctx.ctx[side.dat_index].state == CX_SNOOP && ctx.ctx[side.dat_index].pending != '0 &&
+        ctx.ctx[side.dat_index].state == CX_SNOOP && ctx.ctx[side.dat_index].owed[dat_remote] &&
         link_dat_in.data.beat == ctx.ctx[side.dat_index].beat0;
 
     side.self_data_index = CTX_W'(self_snoop_data.data.index);
     side.self_data_valid = self_snoop_data.valid &&
         ctx.ctx[side.self_data_index].state == CX_SNOOP &&
-        ctx.ctx[side.self_data_index].pending != '0;
+        ctx.ctx[side.self_data_index].owed[self_data_remote];
   end
 
 endmodule

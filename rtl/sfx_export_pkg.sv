@@ -6,7 +6,6 @@ package sfx_export_pkg;
   // index, the foreign snoop entries follow. The index and the eviction index
   // have room for 64 foreign snoop and 64 eviction entries, the tag limit.
   localparam int CTX_W = ENTRY_W + 1;
-  localparam int PENDING_W = 2;
   localparam int BACKOFF_W = 3;
 
   typedef enum logic [3:0] {
@@ -37,7 +36,7 @@ package sfx_export_pkg;
     logic [SOCKET_W-1:0] owner;
     presence_t send_mask;
     presence_t sent_mask;
-    logic [PENDING_W-1:0] pending;
+    presence_t owed;  // holders whose answer is still due
     presence_t left;  // holders left after the snoops
     logic data;
     logic beat0;

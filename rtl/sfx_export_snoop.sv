@@ -133,6 +133,11 @@ module sfx_export_snoop
   logic       [EVICTION_ENTRIES-1:0] evict_answered;
   logic       [EVICTION_ENTRIES-1:0] evict_lendable;
   logic       [EVICTION_ENTRIES-1:0] evict_lent;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [EVICTION_ENTRIES-1:0] evict_snooping;
+  presence_t                         evict_owed                      [EVICTION_ENTRIES];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              take_valid;
   logic       [   EVICT_INDEX_W-1:0] take_index;
   logic                              lend_done_valid;
@@ -187,6 +192,8 @@ module sfx_export_snoop
       .answered       (evict_answered),
       .lendable       (evict_lendable),
       .lent           (evict_lent),
+      .snooping       (evict_snooping),
+      .owed           (evict_owed),
       .take_valid     (take_valid),
       .take_index     (take_index),
       .lend_done_valid(lend_done_valid),
@@ -266,6 +273,10 @@ module sfx_export_snoop
   logic [CONTEXTS-1:0] ctx_evict_wait;
   line_addr_t ctx_addr[CONTEXTS];
   logic [EVICT_INDEX_W-1:0] ctx_evict_index[CONTEXTS];
+  logic [CONTEXTS-1:0] ctx_snooping;
+  presence_t ctx_owed[CONTEXTS];
+  presence_t ctx_sent[CONTEXTS];
+  presence_t ctx_send[CONTEXTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // An eviction entry keeps its line until it is free again, so a waiter needs
@@ -284,6 +295,10 @@ module sfx_export_snoop
       ctx_evict_wait[c] = ctx_q[c].state == CX_EVICT_WAIT;
       ctx_addr[c] = ctx_q[c].addr;
       ctx_evict_index[c] = ctx_q[c].evict_index[EVICT_INDEX_W-1:0];
+      ctx_snooping[c] = ctx_q[c].state == CX_SNOOP;
+      ctx_owed[c] = ctx_q[c].owed;
+      ctx_sent[c] = ctx_q[c].sent_mask;
+      ctx_send[c] = ctx_q[c].send_mask;
       want_lookup[c] = ctx_q[c].state == CX_FILTER;
       want_write[c] = ctx_q[c].state == CX_WRITE;
       want_snoop[c] = ctx_q[c].state == CX_SNOOP && |ctx_q[c].send_mask;
@@ -587,34 +602,34 @@ module sfx_export_snoop
     end
   end
 
-  // snoop progress: masks of the holder each event clears
+  // snoop progress: the holder that each event names, and the holders it clears
   presence_t snoop_bit;
   logic      rsp_poison;
+  presence_t rsp_from;
   presence_t rsp_clear;
   logic      dat_last;
   logic      dat_poison;
+  presence_t dat_from;
   presence_t dat_clear;
   logic      self_poison;
+  presence_t self_from;
   presence_t self_clear;
 
   always_comb begin
-    snoop_bit  = presence_t'(1) << snoop_remote;
+    snoop_bit = presence_t'(1) << snoop_remote;
 
     rsp_poison = link_rsp_in.data.op == OP_W'(LRSP_SNP_POISON);
-    rsp_clear  = '0;
-    if (link_rsp_in.data.op == OP_W'(LRSP_SNP_I)) begin
-      rsp_clear[remote_index(link_rsp_in.data.socket, cfg.socket_id)] = 1'b1;
-    end
+    rsp_from = presence_t'(1) << remote_index(link_rsp_in.data.socket, cfg.socket_id);
+    rsp_clear = (link_rsp_in.data.op == OP_W'(LRSP_SNP_I)) ? rsp_from : '0;
 
-    dat_last   = link_dat_in.data.beat;
+    dat_last = link_dat_in.data.beat;
     dat_poison = link_dat_in.data.meta == DMETA_POISON;
-    dat_clear  = '0;
-    if (link_dat_in.data.meta == DMETA_SNP_I) begin
-      dat_clear[remote_index(link_dat_in.data.socket, cfg.socket_id)] = 1'b1;
-    end
+    dat_from = presence_t'(1) << remote_index(link_dat_in.data.socket, cfg.socket_id);
+    dat_clear = (link_dat_in.data.meta == DMETA_SNP_I) ? dat_from : '0;
 
     self_poison = self_snoop_data.data.meta == DMETA_POISON;
-    self_clear  = '0;
+    self_from = presence_t'(1) << remote_index(self_snoop_data.data.socket, cfg.socket_id);
+    self_clear = '0;
     if (self_snoop_data.data.meta == DMETA_SNP_I && ctx_q[self_data_index].op == FSNP_SHARED) begin
       self_clear[ctx_q[self_data_index].owner] = 1'b1;
     end
@@ -635,12 +650,10 @@ module sfx_export_snoop
     rsp_load      = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
       logic self;
-      logic [PENDING_W-1:0] pending;
       logic finish;
       self = c < IN_ENTRIES;
       ctx_d[c] = ctx_q[c];
       ctx_d[c].evict_seen = want_evict[c];
-      pending = ctx_q[c].pending;
       finish = 1'b0;
 
       unique case (ctx_q[c].state)
@@ -652,7 +665,7 @@ module sfx_export_snoop
             ctx_d[c].pinned       = 1'b0;
             ctx_d[c].send_mask    = '0;
             ctx_d[c].sent_mask    = '0;
-            ctx_d[c].pending      = '0;
+            ctx_d[c].owed         = '0;
             ctx_d[c].left         = '0;
             ctx_d[c].data         = 1'b0;
             ctx_d[c].beat0        = 1'b0;
@@ -706,10 +719,10 @@ module sfx_export_snoop
           if (snoop_hit[c]) begin
             ctx_d[c].send_mask = ctx_d[c].send_mask & ~snoop_bit;
             ctx_d[c].sent_mask = ctx_d[c].sent_mask | snoop_bit;
-            pending = pending + 1'b1;
+            ctx_d[c].owed      = ctx_d[c].owed | snoop_bit;
           end
           if (link_rsp_hit[c]) begin
-            pending = pending - 1'b1;
+            ctx_d[c].owed = ctx_d[c].owed & ~rsp_from;
             ctx_d[c].left = ctx_d[c].left & ~rsp_clear;
             if (rsp_poison) begin
               ctx_d[c].poison = 1'b1;
@@ -718,7 +731,7 @@ module sfx_export_snoop
           if (link_dat_hit[c]) begin
             ctx_d[c].beat0 = 1'b1;
             if (dat_last) begin
-              pending = pending - 1'b1;
+              ctx_d[c].owed = ctx_d[c].owed & ~dat_from;
               ctx_d[c].data = 1'b1;
               if (dat_poison) begin
                 ctx_d[c].poison = 1'b1;
@@ -728,7 +741,7 @@ module sfx_export_snoop
             end
           end
           if (self_data_hit[c]) begin
-            pending = pending - 1'b1;
+            ctx_d[c].owed = ctx_d[c].owed & ~self_from;
             ctx_d[c].data = 1'b1;
             if (self_poison) begin
               ctx_d[c].poison = 1'b1;
@@ -736,18 +749,17 @@ module sfx_export_snoop
               ctx_d[c].left = ctx_d[c].left & ~self_clear;
             end
           end
-          // Holders behind a link that went down answer poisoned. A snoop to such a
+          // Holders behind a link that went down answer poisoned, each on its
+          // own, and the live holders are still waited for. A snoop to such a
           // holder is withdrawn from the link port even while stalled.
           for (int j = 0; j < PRESENCE_W; j++) begin
-            if (remote_down[j] &&
-                (ctx_q[c].send_mask[j] || (ctx_q[c].sent_mask[j] && pending != '0))) begin
+            if (remote_down[j] && (ctx_q[c].send_mask[j] || ctx_d[c].owed[j])) begin
               ctx_d[c].send_mask[j] = 1'b0;
+              ctx_d[c].owed[j] = 1'b0;
               ctx_d[c].poison = 1'b1;
-              pending = '0;
             end
           end
-          ctx_d[c].pending = pending;
-          if (ctx_d[c].send_mask == '0 && pending == '0) begin
+          if (ctx_d[c].send_mask == '0 && ctx_d[c].owed == '0) begin
             if (ctx_q[c].op == FSNP_INV) begin
               ctx_d[c].left = '0;
             end
@@ -805,6 +817,7 @@ module sfx_export_snoop
     for (int c = 0; c < CONTEXTS; c++) begin
       if (!rst_n) begin
         ctx_q[c].state <= CX_FREE;
+        ctx_q[c].owed  <= '0;
       end else begin
         ctx_q[c] <= ctx_d[c];
         if (accept_load[c]) begin

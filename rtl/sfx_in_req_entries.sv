@@ -290,7 +290,11 @@ module sfx_in_req_entries
 
   // self-snoop data from remote holders, reported after its last beat
   assign snoop_report_push = link_write_ok && link_write_snoop && link_write.beat;
-  assign snoop_report      = '{index: link_write_tag.index, meta: link_write.meta};
+  assign snoop_report = '{
+          index: link_write_tag.index,
+          socket: link_write.socket,
+          meta: link_write.meta
+      };
 
   // the line's owner in the filter is the writeback's requester
   logic filter_rsp_requester;

@@ -451,6 +451,7 @@ package sfx_pkg;
   // inbound tracker to export snoop engine: snoop data landed in an inbound buffer
   typedef struct packed {
     logic [ENTRY_W-1:0] index;
+    socket_t socket;  // holder that sent the data
     logic [1:0] meta;  // data_meta_e
   } self_snoop_data_t;
 

@@ -1,9 +1,10 @@
-// Checker for sfx_export_snoop: eviction victims, self-snoop contexts and waiters.
+// Checker for sfx_export_snoop: eviction victims, self-snoop contexts, waiters and holder answers.
 module sfx_export_snoop_chk
   import sfx_pkg::*;
 #(
-    parameter int CONTEXTS = IN_ENTRIES + XSNP_ENTRIES,
-    parameter int LINKS    = 1
+    parameter int CONTEXTS         = IN_ENTRIES + XSNP_ENTRIES,
+    parameter int EVICTION_ENTRIES = EVICT_ENTRIES,
+    parameter int LINKS            = 1
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -38,7 +39,23 @@ module sfx_export_snoop_chk
     input fab_dat_t                     fab_dat_data,
     input logic                         done_valid,
     input logic                         done_ready,
-    input self_snoop_done_t             done_data
+    input self_snoop_done_t             done_data,
+
+    // HOLDER ANSWERS
+    input socket_t                                 socket_id,
+    input logic             [     MAX_SOCKETS-1:0] socket_usable,
+    input logic                                    link_rsp_valid,
+    input link_msg_t                               link_rsp_data,
+    input logic                                    link_dat_valid,
+    input link_dat_t                               link_dat_data,
+    input logic                                    self_data_valid,
+    input self_snoop_data_t                        self_data_data,
+    input logic             [        CONTEXTS-1:0] ctx_snooping,
+    input presence_t                               ctx_owed       [        CONTEXTS],
+    input presence_t                               ctx_sent       [        CONTEXTS],
+    input presence_t                               ctx_send       [        CONTEXTS],
+    input logic             [EVICTION_ENTRIES-1:0] evict_snooping,
+    input presence_t                               evict_owed     [EVICTION_ENTRIES]
 );
 
   logic victim_pinned;
@@ -124,6 +141,154 @@ module sfx_export_snoop_chk
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(link_snp_valid || fab_rsp_valid || fab_req_valid))
   else $error("sfx_export_snoop_chk: output valid during reset");
+
+  // ---------------------------------------------------------------------------
+  // HOLDER ANSWERS
+  // ---------------------------------------------------------------------------
+  localparam int SOCKETS = LINKS + 1;
+  localparam int FOREIGN_ENTRIES = CONTEXTS - IN_ENTRIES;
+
+  function automatic logic [SOCKET_W-1:0] remote_index(socket_t s, socket_t self);
+    return SOCKET_W'((s - self - 1'b1) & SOCKET_W'(SOCKETS - 1));
+  endfunction
+
+  function automatic socket_t holder_socket(logic [SOCKET_W-1:0] remote, socket_t self);
+    return socket_t'((self + remote + 1'b1) & SOCKET_W'(SOCKETS - 1));
+  endfunction
+
+  // Whether the context or eviction entry that a tag names still owes an
+  // answer from the holder at remote index j.
+  function automatic logic owes(tag_t tag, logic [SOCKET_W-1:0] j, logic [CONTEXTS-1:0] snooping,
+                                presence_t owed[CONTEXTS], logic [EVICTION_ENTRIES-1:0] evicting,
+                                presence_t evict_owed_of[EVICTION_ENTRIES]);
+    int c;
+    int v;
+    c = int'(tag.index);
+    v = int'(tag.index) & (EVICTION_ENTRIES - 1);
+    unique case (tag.space)
+      TAG_IN: return snooping[c] && owed[c][j];
+      TAG_SNP: return c < FOREIGN_ENTRIES && snooping[IN_ENTRIES+c] && owed[IN_ENTRIES+c][j];
+      TAG_EVICT: return evicting[v] && evict_owed_of[v][j];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Answers from a socket behind a link that fell, and anything after a
+  // bridge-only reset, are left out because the engine drops them as errors.
+  logic rsp_answer;
+  logic dat_answer;
+  logic self_answer;
+  logic rsp_owed;
+  logic dat_owed;
+  logic self_owed;
+
+  always_comb begin
+    rsp_answer = link_rsp_valid && !isolated && socket_usable[link_rsp_data.socket] &&
+        link_rsp_data.dst_tag.space inside {TAG_IN, TAG_SNP, TAG_EVICT} &&
+        link_rsp_data.op inside {OP_W'(LRSP_SNP_I), OP_W'(LRSP_SNP_S), OP_W'(LRSP_SNP_POISON)};
+    rsp_owed = owes(
+      link_rsp_data.dst_tag,
+      remote_index(
+        link_rsp_data.socket, socket_id
+      ),
+      ctx_snooping,
+      ctx_owed,
+      evict_snooping,
+      evict_owed
+    );
+    dat_answer = link_dat_valid && !isolated && socket_usable[link_dat_data.socket] &&
+        link_dat_data.tag.space inside {TAG_SNP, TAG_EVICT};
+    dat_owed = owes(
+      link_dat_data.tag,
+      remote_index(
+        link_dat_data.socket, socket_id
+      ),
+      ctx_snooping,
+      ctx_owed,
+      evict_snooping,
+      evict_owed
+    );
+    self_answer = self_data_valid && !isolated && socket_usable[self_data_data.socket];
+    self_owed = owes(
+      '{space: TAG_IN, index: self_data_data.index},
+      remote_index(
+        self_data_data.socket, socket_id
+      ),
+      ctx_snooping,
+      ctx_owed,
+      evict_snooping,
+      evict_owed
+    );
+  end
+
+  a_rsp_from_owing_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_answer |-> rsp_owed)
+  else $error("sfx_export_snoop_chk: snoop response from a holder that owes none");
+
+  a_dat_from_owing_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_answer |-> dat_owed)
+  else $error("sfx_export_snoop_chk: snoop data from a holder that owes none");
+
+  a_self_dat_from_owing_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) self_answer |-> self_owed)
+  else $error("sfx_export_snoop_chk: self-snoop data from a holder that owes none");
+
+  // Owed answers exist only while snooping, every one for a snoop sent and
+  // none for a snoop still to send. A holder whose link was already down a
+  // cycle ago is owed nothing.
+  presence_t down;
+  presence_t down_q;
+  logic      owed_outside_snoop;
+  logic      owed_not_sent;
+  logic      owed_down;
+
+  always_comb begin
+    for (int j = 0; j < PRESENCE_W; j++) begin
+      down[j] = !socket_usable[holder_socket(SOCKET_W'(j), socket_id)];
+    end
+    owed_outside_snoop = 1'b0;
+    owed_not_sent = 1'b0;
+    owed_down = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (!ctx_snooping[c] && ctx_owed[c] != '0) begin
+        owed_outside_snoop = 1'b1;
+      end
+      if ((ctx_owed[c] & ~ctx_sent[c]) != '0 || (ctx_owed[c] & ctx_send[c]) != '0) begin
+        owed_not_sent = 1'b1;
+      end
+      if ((ctx_owed[c] & down & down_q) != '0) begin
+        owed_down = 1'b1;
+      end
+    end
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
+      if (!evict_snooping[v] && evict_owed[v] != '0) begin
+        owed_outside_snoop = 1'b1;
+      end
+      if ((evict_owed[v] & down & down_q) != '0) begin
+        owed_down = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      down_q <= '0;
+    end else begin
+      down_q <= down;
+    end
+  end
+
+  a_nothing_owed_outside_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) !owed_outside_snoop)
+  else $error("sfx_export_snoop_chk: answer owed to an entry that is not snooping");
+
+  a_owed_only_when_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) !owed_not_sent)
+  else $error("sfx_export_snoop_chk: answer owed for a snoop not sent");
+
+  a_nothing_owed_by_lost_socket :
+  assert property (@(posedge clk) disable iff (!rst_n) !owed_down)
+  else $error("sfx_export_snoop_chk: answer still owed by a socket whose link is down");
 
   // filter_ready is only used by the bind for the cover below
   c_snoop_before_ready :

@@ -46,7 +46,9 @@ bind sfx_in_tracker sfx_in_tracker_chk #(
 );
 
 bind sfx_export_snoop sfx_export_snoop_chk #(
-    .LINKS(LINKS)
+    .CONTEXTS        (CONTEXTS),
+    .EVICTION_ENTRIES(EVICTION_ENTRIES),
+    .LINKS           (LINKS)
 ) u_export_snoop_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -79,7 +81,21 @@ bind sfx_export_snoop sfx_export_snoop_chk #(
     .fab_dat_data    (fab_dat_out.data),
     .done_valid      (self_snoop_done.valid),
     .done_ready      (self_snoop_done.ready),
-    .done_data       (self_snoop_done.data)
+    .done_data       (self_snoop_done.data),
+    .socket_id       (cfg.socket_id),
+    .socket_usable   (socket_usable),
+    .link_rsp_valid  (link_rsp_in.valid),
+    .link_rsp_data   (link_rsp_in.data),
+    .link_dat_valid  (link_dat_in.valid),
+    .link_dat_data   (link_dat_in.data),
+    .self_data_valid (self_snoop_data.valid),
+    .self_data_data  (self_snoop_data.data),
+    .ctx_snooping    (ctx_snooping),
+    .ctx_owed        (ctx_owed),
+    .ctx_sent        (ctx_sent),
+    .ctx_send        (ctx_send),
+    .evict_snooping  (evict_snooping),
+    .evict_owed      (evict_owed)
 );
 
 bind sfx_in_fifo sfx_in_fifo_chk u_fifo_chk (
