@@ -23,6 +23,7 @@ rtl/sfx_cfg_err_log.sv
 rtl/sfx_power_mgr.sv
 rtl/sfx_export_data.sv
 rtl/sfx_export_evict.sv
+rtl/sfx_export_contexts.sv
 rtl/sfx_export_search.sv
 rtl/sfx_export_filter_port.sv
 rtl/sfx_export_link_port.sv

@@ -27,6 +27,7 @@ rtl/sfx_in_send.sv
 rtl/sfx_in_tracker.sv
 rtl/sfx_export_data.sv
 rtl/sfx_export_evict.sv
+rtl/sfx_export_contexts.sv
 rtl/sfx_export_search.sv
 rtl/sfx_export_filter_port.sv
 rtl/sfx_export_link_port.sv
