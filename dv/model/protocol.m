@@ -14,7 +14,10 @@ const
   EVICT_ENTRIES: 1;
   RSNP_ENTRIES: 1;   -- remote snoop entries per requesting bridge
   SHARED_READS: true;      -- agents may issue RdShared
+  OWN_READS: true;         -- requesting sockets' agents may issue RdOwn
   REMOTE_STORES: true;     -- requesting sockets' agents may store
+  STORE_LIMIT: 0;          -- stores by requesting sockets' agents, 0 for no limit
+  READ_LIMIT: 0;           -- reads by requesting sockets' agents, 0 for no limit
   UPGRADES: true;          -- agents in S may issue Upgrade
   WRITEBACKS: true;        -- requesting sockets' agents may write back
   SILENT_EVICTS: true;     -- requesting sockets' agents may drop clean lines
@@ -22,6 +25,10 @@ const
   ONE_LINE: false;         -- requesting sockets' agents cache one line at a time
   COVER_EVICT_SNOOP: false;  -- must reach a foreign snoop that meets an eviction
   COVER_DR7: false;          -- must reach the design review's DR-7 case
+  COVER_CANCEL_PROXY: false; -- must reach an owed eviction WbCancel behind a proxy read
+  COVER_CANCEL_LOCAL: false; -- must reach an owed eviction WbCancel behind a local request
+  COVER_CANCEL_HELD: false;  -- must reach an eviction that waits for its entry's owed WbCancel
+  COVER_WB_EVICT: false;     -- must reach an O writeback while another socket's copy was dropped
   CHAN_DEPTH: 4;
   TO_HOME: 0;
   TO_REMOTE: 1;
@@ -161,12 +168,20 @@ type
     pin: boolean;
   end;
 
-  EvState: enum {E_FREE, E_FANOUT, E_WB};
+  -- E_HELD holds dirty data but sends no WbReq while the entry still owes a cancel
+  EvState: enum {E_FREE, E_FANOUT, E_HELD, E_WB};
   EvEntry: record
     st: EvState;
     line: Line;
     fan: Fanout;
-    taken: boolean;    -- a foreign snoop took the data
+  end;
+
+  -- WbReq of a freed eviction entry, answered with WbCancel on its WbGo
+  OwedCancel: record
+    owed: boolean;
+    line: Line;
+    local_ahead: boolean;              -- home agent's own request arrived before it
+    in_ahead: array[InIdx] of boolean; -- proxy requests that arrived before it
   end;
 
   BridgeRsp: enum {BR_NONE, BR_I, BR_S, BR_DATA};
@@ -197,6 +212,7 @@ var
   ackt: array[AckIdx] of AckEntry;
   xsnp: array[XsIdx] of XsEntry;
   evict: array[EvIdx] of EvEntry;
+  cancel: array[EvIdx] of OwedCancel;
 
   fvalid: boolean;
   ftag: Line;
@@ -208,6 +224,8 @@ var
   ha: array[Line] of HaTxn;
 
   draining: boolean;   -- agents issue nothing new, open work must finish
+  stores: 0..STORE_LIMIT;
+  reads: 0..READ_LIMIT;
 
 -- HELPERS
 function ctx(sp: Space; i: CtxIdx): Ctx;
@@ -469,6 +487,12 @@ begin
   evict[v].st := E_FREE;
 end;
 
+procedure clear_cancel(v: EvIdx);
+begin
+  undefine cancel[v];
+  cancel[v].owed := false;
+end;
+
 procedure clear_ha(a: Line);
 begin
   undefine ha[a];
@@ -559,13 +583,15 @@ begin
   for i: InIdx do clear_in(i); end;
   for k: AckIdx do clear_ack(k); end;
   for f: XsIdx do clear_xs(f); end;
-  for v: EvIdx do clear_ev(v); end;
+  for v: EvIdx do clear_ev(v); clear_cancel(v); end;
   fvalid := false;
   undefine ftag;
   for s: Remote do fpres[s] := false; end;
   fown_valid := false;
   undefine fown;
   draining := false;
+  stores := 0;
+  reads := 0;
 end;
 
 -- CACHING AGENTS
@@ -672,14 +698,26 @@ begin
          end;
 end;
 
+function read_allowed(): boolean;
+begin
+  return READ_LIMIT = 0 | reads < READ_LIMIT;
+end;
+
+procedure count_read();
+begin
+  if READ_LIMIT > 0 then reads := reads + 1; end;
+end;
+
 ruleset s: Remote; c: Cid; a: Line do
   alias x: cache[s][c][a] do
 
   rule "store"
     REMOTE_STORES & !draining & x.pend = P_NONE & (x.st = C_M | x.st = C_E)
+    & (STORE_LIMIT = 0 | stores < STORE_LIMIT)
   ==>
   begin
     store(x, a);
+    if STORE_LIMIT > 0 then stores := stores + 1; end;
   end;
 
   rule "silent evict"
@@ -690,17 +728,19 @@ ruleset s: Remote; c: Cid; a: Line do
   end;
 
   rule "RdShared"
-    SHARED_READS & !draining & x.pend = P_NONE & x.st = C_I & room(s, c, a)
+    SHARED_READS & !draining & x.pend = P_NONE & x.st = C_I & room(s, c, a) & read_allowed()
   ==>
   begin
     x.pend := P_RDS;
+    count_read();
   end;
 
   rule "RdOwn"
-    !draining & x.pend = P_NONE & x.st = C_I & room(s, c, a)
+    OWN_READS & !draining & x.pend = P_NONE & x.st = C_I & room(s, c, a) & read_allowed()
   ==>
   begin
     x.pend := P_RDO;
+    count_read();
   end;
 
   rule "Upgrade"
@@ -1032,6 +1072,56 @@ ruleset s: Remote do
   endalias;
 end;
 
+-- OWED CANCELS
+-- A snoop that takes an eviction's data frees the entry. A WbReq already sent
+-- leaves a cancel owed under the entry's txn, and a WbReq not yet sent is dropped.
+function holds_eviction_data(v: EvIdx; a: Line): boolean;
+begin
+  return (evict[v].st = E_HELD | evict[v].st = E_WB) & evict[v].line = a;
+end;
+
+-- Requests already waiting at the home agent may go before the cancel. Later ones
+-- arrived after its WbReq, and the home agent serves a line in arrival order.
+procedure take_eviction_data(v: EvIdx);
+var a: Line;
+begin
+  if evict[v].st = E_WB then
+    assert !cancel[v].owed "two WbReq with one eviction txn";
+    a := evict[v].line;
+    cancel[v].owed := true;
+    cancel[v].line := a;
+    cancel[v].local_ahead := HOME_CACHE & hcache[a].pend != P_NONE & !hcache[a].acc;
+    for i: InIdx do
+      cancel[v].in_ahead[i] := inb[i].st = I_PROXY & inb[i].line = a;
+    end;
+  end;
+  clear_ev(v);
+end;
+
+function cancel_before_local(a: Line): boolean;
+begin
+  return exists v: EvIdx do cancel[v].owed & cancel[v].line = a & !cancel[v].local_ahead end;
+end;
+
+function cancel_before_in(a: Line; i: InIdx): boolean;
+begin
+  return exists v: EvIdx do cancel[v].owed & cancel[v].line = a & !cancel[v].in_ahead[i] end;
+end;
+
+procedure served_local(a: Line);
+begin
+  for v: EvIdx do
+    if cancel[v].owed & cancel[v].line = a then cancel[v].local_ahead := false; end;
+  end;
+end;
+
+procedure served_in(a: Line; i: InIdx);
+begin
+  for v: EvIdx do
+    if cancel[v].owed & cancel[v].line = a then cancel[v].in_ahead[i] := false; end;
+  end;
+end;
+
 -- HOME AGENT
 procedure ha_snoop_local(a: Line; snoop_cache: boolean; op: SnpOp);
 var v: Val;
@@ -1091,10 +1181,11 @@ ruleset a: Line do
   alias h: ha[a] do
 
   rule "home accepts local read"
-    !h.busy & HOME_CACHE & !hcache[a].acc
+    !h.busy & HOME_CACHE & !hcache[a].acc & !cancel_before_local(a)
     & (hcache[a].pend = P_RDS | hcache[a].pend = P_RDO | hcache[a].pend = P_UPG)
   ==>
   begin
+    served_local(a);
     h.busy := true;
     h.who := W_CACHE;
     h.op := hcache[a].pend;
@@ -1104,9 +1195,10 @@ ruleset a: Line do
   end;
 
   rule "home accepts local writeback"
-    !h.busy & HOME_CACHE & !hcache[a].acc & hcache[a].pend = P_WB
+    !h.busy & HOME_CACHE & !hcache[a].acc & hcache[a].pend = P_WB & !cancel_before_local(a)
   ==>
   begin
+    served_local(a);
     h.busy := true;
     h.who := W_CACHE;
     h.op := P_WB;
@@ -1119,9 +1211,10 @@ ruleset a: Line do
     -- Acceptance and the self-snoop are one step because nothing between them can read
     -- or change what either touches. Likewise the grant follows the bridge's answer at once.
     rule "home accepts proxy read and snoops"
-      !h.busy & inb[i].st = I_PROXY & inb[i].line = a
+      !h.busy & inb[i].st = I_PROXY & inb[i].line = a & !cancel_before_in(a, i)
     ==>
     begin
+      served_in(a, i);
       h.busy := true;
       h.who := W_IN;
       h.idx := i;
@@ -1135,9 +1228,10 @@ ruleset a: Line do
     end;
 
     rule "home accepts bridge writeback"
-      !h.busy & inb[i].st = I_WB_REQ & inb[i].line = a
+      !h.busy & inb[i].st = I_WB_REQ & inb[i].line = a & !cancel_before_in(a, i)
     ==>
     begin
+      served_in(a, i);
       h.busy := true;
       h.who := W_IN;
       h.idx := i;
@@ -1147,14 +1241,22 @@ ruleset a: Line do
     end;
   end;
 
-  -- The eviction entry holds its data, so WbGo and WbData or WbCancel are taken as one step.
+  -- The bridge answers an eviction's WbGo at once, from the entry's buffer or from the
+  -- cancel it owes, so WbGo and WbData or WbCancel are taken as one step.
   ruleset v: EvIdx do
     rule "home takes eviction writeback"
       !h.busy & evict[v].st = E_WB & evict[v].line = a
     ==>
     begin
-      if !evict[v].taken then mem[a] := evict[v].fan.val; end;
+      mem[a] := evict[v].fan.val;
       clear_ev(v);
+    end;
+
+    rule "home takes owed eviction cancel"
+      !h.busy & cancel[v].owed & cancel[v].line = a
+    ==>
+    begin
+      clear_cancel(v);
     end;
   end;
 
@@ -1371,7 +1473,6 @@ begin
          "eviction victim matches a pinned line";
     evict[v].st := E_FANOUT;
     evict[v].line := ftag;
-    evict[v].taken := false;
     clear_fanout(evict[v].fan);
     evict[v].fan.op := SNP_INV;
     for s: Remote do
@@ -1411,16 +1512,14 @@ ruleset i: InIdx do
   -- because it can need an eviction entry.
   rule "self-snoop takes eviction data"
     n.st = I_SNOOP & n.ss = SS_LOOKUP
-    & exists v: EvIdx do evict[v].st = E_WB & evict[v].line = n.line end
+    & exists v: EvIdx do holds_eviction_data(v, n.line) end
   ==>
   begin
     for v: EvIdx do
-      if evict[v].st = E_WB & evict[v].line = n.line then
-        if !evict[v].taken then
-          n.fan.dirty := true;
-          n.fan.val := evict[v].fan.val;
-        end;
-        clear_ev(v);
+      if holds_eviction_data(v, n.line) then
+        n.fan.dirty := true;
+        n.fan.val := evict[v].fan.val;
+        take_eviction_data(v);
       end;
     end;
     assert ha[n.line].busy & ha[n.line].ph = H_SNP_WAIT & ha[n.line].who = W_IN "self-snoop answer without a home transaction";
@@ -1629,10 +1728,10 @@ ruleset f: XsIdx do
   begin
     ha[x.line].brsp := BR_I;
     for v: EvIdx do
-      if evict[v].st = E_WB & evict[v].line = x.line & !evict[v].taken then
+      if holds_eviction_data(v, x.line) then
         ha[x.line].brsp := BR_DATA;
         ha[x.line].bval := evict[v].fan.val;
-        evict[v].taken := true;
+        take_eviction_data(v);
       end;
     end;
     ha_grant(x.line);
@@ -1648,11 +1747,21 @@ ruleset v: EvIdx do
     evict[v].st = E_FANOUT & fanout_done(evict[v].fan)
   ==>
   begin
-    if evict[v].fan.dirty then
-      evict[v].st := E_WB;
-    else
+    if !evict[v].fan.dirty then
       clear_ev(v);
+    elsif cancel[v].owed then
+      evict[v].st := E_HELD;
+    else
+      evict[v].st := E_WB;
     end;
+  end;
+
+  -- the WbReq and the owed cancel would carry the same txn
+  rule "eviction sends WbReq after the owed cancel"
+    evict[v].st = E_HELD & !cancel[v].owed
+  ==>
+  begin
+    evict[v].st := E_WB;
   end;
 end;
 
@@ -1674,7 +1783,7 @@ begin
        & (forall i: InIdx do inb[i].st = I_FREE end)
        & (forall k: AckIdx do ackt[k].st = A_FREE end)
        & (forall f: XsIdx do xsnp[f].st = X_FREE end)
-       & (forall v: EvIdx do evict[v].st = E_FREE end)
+       & (forall v: EvIdx do evict[v].st = E_FREE & !cancel[v].owed end)
        & (forall a: Line do !ha[a].busy end);
 end;
 
@@ -1686,8 +1795,9 @@ begin
   draining := true;
 end;
 
+-- An idle state also stays live once the read limit is spent.
 rule "drained"
-  draining & idle()
+  (draining | (READ_LIMIT > 0 & reads = READ_LIMIT)) & idle()
 ==>
 begin
 end;
@@ -1775,3 +1885,31 @@ cover "DR-7 case"
       & ha[evict[v].line].busy & ha[evict[v].line].who = W_CACHE & ha[evict[v].line].op = P_RDO
       & xsnp[f].st != X_FREE & xsnp[f].line = evict[v].line
     end end end;
+
+-- Eviction entries freed by a snoop that took their data, with the WbReq still waiting
+-- at the home agent behind the transaction of that snoop.
+cover "owed WbCancel behind a proxy read"
+  !COVER_CANCEL_PROXY
+  | exists v: EvIdx do
+      cancel[v].owed & ha[cancel[v].line].busy & ha[cancel[v].line].who = W_IN
+    end;
+
+cover "owed WbCancel behind a local request"
+  !COVER_CANCEL_LOCAL
+  | exists v: EvIdx do
+      cancel[v].owed & ha[cancel[v].line].busy & ha[cancel[v].line].who = W_CACHE
+    end;
+
+cover "eviction waits for the WbCancel its entry owes"
+  !COVER_CANCEL_HELD
+  | exists v: EvIdx do evict[v].st = E_HELD end;
+
+-- Writeback of an O copy while the filter still records another socket whose S copy
+-- was dropped silently.
+cover "O writeback meets a silent eviction"
+  !COVER_WB_EVICT
+  | exists a: Line do exists s: Remote do exists t: Remote do exists c: Cid do
+      s != t & cache[s][c][a].pend = P_WB & cache[s][c][a].st = C_O
+      & fvalid & ftag = a & fpres[t] & !fown_valid
+      & (forall d: Cid do cache[t][d][a].st = C_I & cache[t][d][a].pend = P_NONE end)
+    end end end end;
