@@ -37,8 +37,9 @@ The model contains:
   answers;
 - at the home bridge, inbound entries with parking behind inbound, CompAck,
   foreign snoop and eviction contexts of the same line, the CompAck table, foreign
-  snoop entries, eviction entries, the two-phase link writeback with the owner
-  check, and the sharer filter with its pins and reservations;
+  snoop entries, eviction entries with the WbCancel that each can owe, the
+  two-phase link writeback with the owner check, and the sharer filter with its
+  pins and reservations;
 - one filter set of one way, so two lines conflict and every miss on a valid
   entry evicts it;
 - per link and direction, one FIFO per virtual channel (REQ, SNP, RSP, DAT). We
@@ -193,8 +194,8 @@ all that two links can hold, and a third entry would never be taken.
      - 0 / 1
      - 1
      - 2
-     - Upgrade, home-socket requests, writebacks and silent evictions in the
-       requesting sockets
+     - RdShared, Upgrade, home-socket requests, writebacks and silent evictions
+       in the requesting sockets
    * - quad-2addr-evict
      - 2
      - 2
@@ -211,6 +212,14 @@ all that two links can hold, and a third entry would never be taken.
      - 2
      - RdShared, Upgrade, home-socket requests, stores in the requesting
        sockets, an agent that holds both lines
+   * - quad-2addr-wb-evict
+     - 2
+     - 2
+     - 0 / 1
+     - 1
+     - 2
+     - RdOwn, Upgrade, home-socket requests, an agent that holds both lines,
+       more than four reads and more than one store in the requesting sockets
    * - duo-evsnoop
      - 1
      - 2
@@ -228,12 +237,17 @@ all that two links can hold, and a third entry would never be taken.
      - RdShared, Upgrade, writebacks of both sockets, silent evictions in the
        requesting socket
 
-No quad configuration with two lines fits the limit with remote writebacks and
-silent evictions together, so they are split over three configurations:
+No quad configuration with two lines and unbounded stimulus fits the limit with
+remote writebacks and silent evictions together. They are split over three
+configurations, and a fourth one joins them under a bound:
 
-- quad-2addr has every read but no remote writeback or silent eviction. A line
-  leaves a requesting socket only through a snoop or a back-invalidation, and
-  dirty data returns home only in snoop responses and eviction writebacks.
+- quad-2addr has RdOwn and stores but no RdShared (``SHARED_READS``), remote
+  writeback or silent eviction. A line leaves a requesting socket only through a
+  snoop or a back-invalidation, and dirty data returns home only in snoop
+  responses and eviction writebacks. It had every read until the owed WbCancel
+  was modelled. With it, the run did not finish in 300 s, with more than 2
+  million states explored on the machine at a load of about 21. Limiting the
+  stores to two instead did not finish either.
 - quad-2addr-evict adds silent evictions and leaves out remote writebacks.
   Every requesting agent caches one line at a time (``ONE_LINE``). It issues a
   read only while its other line is invalid or being written back, so it
@@ -245,15 +259,31 @@ silent evictions together, so they are split over three configurations:
   home socket has no agent), every copy holds the last written value by
   construction, and the value check cannot fail in this configuration. It
   checks the message flow, the filter, the owner invariants and the drain.
+- quad-2addr-wb-evict has remote writebacks and silent evictions together. It
+  leaves out RdOwn (``OWN_READS``) and allows four reads (``READ_LIMIT``) and
+  one store (``STORE_LIMIT``) in the requesting sockets, with one line per
+  agent. The budgets are shared by both sockets and both lines. Once the reads
+  are spent, an idle state is allowed to stay idle.
+
+The pair still meets in quad-2addr-wb-evict, because RdShared alone brings every
+copy the pair needs. A read with no other holder grants E, which can be dropped
+silently, or turned into M by the one store and written back. A second socket's
+RdShared then snoops the owner with SnpShared, which leaves an O copy that can be
+written back while the reader's S copy is dropped silently. Both sequences take
+two reads of one line, so the back-invalidations of the other line still fit in
+the budget. The second sequence has a cover (``COVER_WB_EVICT``), which
+quad-2addr-wb-evict sets, and the first was reached by reasoning only. SnpInv comes only from back-invalidations here. The
+SnpInv of a remote RdOwn meets writebacks in quad-2addr-wb and silent evictions
+in quad-2addr-evict.
 
 Between them the quad configurations with two lines never reach:
 
-- a writeback together with a silent eviction, a shared copy or an O copy, and
-  so the writeback of an O line and a SnpShared that crosses a writeback;
-- a writeback whose data differs from memory, so a stale writeback that wins
-  over newer data would not be caught;
+- a writeback together with a silent eviction, a shared copy or an O copy
+  beyond the four reads and one store of quad-2addr-wb-evict;
+- a writeback of data older than the last store, so a stale writeback that
+  wins over newer data would not be caught;
 - an agent that holds one line while it reads the other, together with a
-  writeback or a silent eviction.
+  writeback or a silent eviction, or together with RdShared.
 
 These are checked with one requesting socket in duo-2addr and with one line in
 quad-1addr. Larger cuts were tried first, in runs of the model outside
@@ -267,14 +297,19 @@ in the part it explored:
   in 529 s, stopped unfinished;
 - the same without RdOwn, 3.7 million states in 563 s, stopped unfinished;
 - writebacks with one line per agent, RdOwn only and stores kept, 3.3 million
-  states in 336 s, stopped unfinished.
+  states in 336 s, stopped unfinished;
+- writebacks and silent evictions with one line per agent, no RdOwn and one
+  store, 2.45 million states in 300 s, unfinished (before the owed WbCancel was
+  modelled);
+- the same with RdOwn and at most four reads, 1.6 million states in 174 s with
+  a growing queue, stopped unfinished.
 
 Writebacks with one line per agent, no RdOwn and no silent evictions are not a
 usable cut, because an agent in S can then never leave it and rumur reports the
 idle state as stuck.
 
 Results of one ``make model`` run (``dv/model/run.sh``) on the 8-core team
-machine, shared with other jobs at a load of about 14 (states explored, wall
+machine, shared with other jobs at a load of 20 to 40 (states explored, wall
 time of the verifier alone, without rumur and the C compile). It exited with
 status 0:
 
@@ -289,47 +324,55 @@ status 0:
    * - protocol
      - duo-1addr
      - 423968
-     - 4.9
+     - 16.0
      - pass
    * - protocol
      - duo-2addr
      - 105004
-     - 1.8
+     - 4.8
      - pass
    * - protocol
      - quad-1addr
      - 66842
-     - 1.9
+     - 5.5
      - pass
    * - protocol
      - quad-2addr
-     - 2518586
-     - 107.5
-     - pass
+     - 106833
+     - 11.5
+     - pass, owed WbCancel behind a proxy read and a held eviction reached
    * - protocol
      - quad-2addr-evict
      - 1875625
-     - 100.9
+     - 197.4
      - pass
    * - protocol
      - quad-2addr-wb
-     - 1172693
-     - 52.3
+     - 2220977
+     - 225.8
      - pass
    * - protocol
+     - quad-2addr-wb-evict
+     - 806711
+     - 101.1
+     - pass, owed WbCancel behind a proxy read and O writeback meeting a
+       silent eviction reached
+   * - protocol
      - duo-evsnoop
-     - 742417
-     - 12.0
-     - pass, foreign snoop meets an eviction holding data
+     - 715073
+     - 36.1
+     - pass, foreign snoop meets an eviction holding data, owed WbCancel
+       behind a local request reached
    * - protocol
      - duo-dr7
-     - 712579
-     - 20.0
-     - pass, DR-7 case and foreign snoop meeting an eviction reached
+     - 1022685
+     - 148.8
+     - pass, DR-7 case, foreign snoop meeting an eviction and owed WbCancel
+       behind a local request reached
    * - pipeline
      - inbound
      - 1705
-     - 0.2
+     - 0.4
      - pass
    * - pipeline
      - outbound
@@ -338,15 +381,31 @@ status 0:
      - pass
    * - pipeline
      - inbound, memo as written
-     - 139
+     - 138
      - 0.0
      - counterexample reproduced (expected)
 
+The owed WbCancel added states wherever a snoop can take an eviction's data.
+In the run before it was modelled, at a load of about 14, quad-2addr-wb had
+1172693 states (52.3 s), duo-dr7 712579 (20.0 s) and duo-evsnoop 742417
+(12.0 s). quad-2addr-wb now uses three quarters of the 300 s limit at this load.
+
 duo-dr7 hits its DR-7 cover, and the drain check finds no deadlock from that
 state. By the model's rules the cycle opens because the foreign snoop of the
-local RdOwn has its own entry. It takes the eviction's data, the home agent
-grants and then takes the eviction's writeback, and the eviction entry frees
-for the waiting self-snoop.
+local RdOwn has its own entry. It takes the eviction's data, and the eviction
+entry frees at once for the waiting self-snoop. The WbCancel that the entry owes
+is taken by the home agent after the RdOwn completes.
+
+An eviction entry that owes a WbCancel after a snoop took its data (section
+Ordering and crossing rules of the specification, a home-agent snoop of a line
+under eviction) has three covers:
+
+- ``COVER_CANCEL_PROXY``, the cancel waits behind the proxy read whose
+  self-snoop took the data. quad-2addr and quad-2addr-wb-evict set it.
+- ``COVER_CANCEL_LOCAL``, the cancel waits behind the local request whose
+  foreign snoop took the data. duo-evsnoop and duo-dr7 set it.
+- ``COVER_CANCEL_HELD``, a new eviction in the same entry holds its dirty data
+  until the home agent has taken the cancel. quad-2addr sets it.
 
 State counts are after symmetry reduction, so each counts a class of states that
 differ only by a permutation of sockets, lines, caching agents or inbound
@@ -376,7 +435,9 @@ What the models leave out
 - Entry and credit counts. Every configuration has one REQ credit and one
   remote snoop entry per link, one CompAck, foreign snoop and eviction entry, and
   one or two outbound and inbound entries, far below the specification's counts.
-  Quad configurations model two of the three requesting sockets.
+  Quad configurations model two of the three requesting sockets. With one
+  eviction entry, an owed WbCancel never waits at the home agent together with
+  the WbReq of another entry for the same line.
 - Credits other than REQ and SNP. RSP and DAT always sink, and the link queues
   are sized so that the model asserts they never overflow.
 - Wake lists at the home bridge are kept as an arrival rank per line, and the
@@ -397,12 +458,6 @@ What the models leave out
   unfinished run hit a violation in the part it explored. A foreign snoop that
   meets an eviction is therefore not checked together with remote writebacks or
   silent evictions, and the DR-7 case not together with shared reads.
-- An eviction entry that owes a WbCancel. The eviction's WbGo and WbData (or
-  WbCancel) are one step in the model (below), so a WbReq that waits at the home
-  agent is not modelled. The RTL frees an entry whose data a snoop took while its
-  WbReq waits at the home, and keeps only the cancel it owes (section
-  Transactions of the specification, the crossing rule for a snoop of a line
-  under eviction). That rule was reached by reasoning and is not checked here.
 - Two caching agents in one requesting socket together with two lines. By our
   reading, a duo configuration needs both to reach
   ``model_self_snoop_own_eviction`` (below), and none is run.
@@ -429,10 +484,22 @@ Where the memo leaves a choice open we took the following reading.
   reservation is written, also when the eviction entry has already finished.
 - The filter write of a remote writeback clears the writer's bit in the current
   entry. The write of a foreign snoop writes the holders that it saw.
-- The eviction entry's WbGo and WbData (or WbCancel) are one step, because it
-  holds its data. A foreign snoop that finds an eviction of its line waits for
-  the back-invalidation responses, takes the data and leaves the eviction to
-  cancel its writeback.
+- An eviction entry sends its WbReq in the step that its back-invalidation
+  responses are complete. The bridge answers the home agent's WbGo at once, so
+  WbGo and WbData (or WbCancel) are one step.
+- A home-agent snoop (self or foreign) that finds an eviction of its line waits
+  for the back-invalidation responses and takes the data, and the eviction entry
+  frees at once. If the WbReq was sent, the entry's txn owes a WbCancel, which
+  the home agent takes when it next serves the line. A new eviction in that
+  entry keeps its dirty data and sends no WbReq until then (``E_HELD``), because
+  both would carry the same txn. An eviction whose WbReq was not yet sent owes
+  nothing.
+- The home agent serves the requests waiting for a line in any order, which
+  includes the specification's arrival order. An owed WbCancel is the exception.
+  Requests that were already waiting when the snoop took the eviction's data may
+  go before it, and later ones may not, because they reached the home agent
+  after the eviction's WbReq. Without the rule the model would serve a later
+  request first, which the specification does not allow.
 - A self-snoop that finds its own line under eviction takes the data and
   answers the home agent in the same step, and the entry frees. It looks the
   line up for a way afterwards, and its grant waits for that way. Looking up
@@ -549,8 +616,9 @@ checks that both reads complete.
 
 ``sys/model_self_snoop_own_eviction``: a self-snoop waits for the eviction of its
 own line. Found as a deadlock by quad-2addr with writebacks left out, in a run
-outside ``make model``. By our reading the committed quad-2addr cut still
-reaches it, because the case needs no writeback or silent eviction.
+outside ``make model``. The committed quad-2addr cut reaches the proposed
+change (its ``COVER_CANCEL_PROXY`` is a self-snoop that took its own line's
+eviction data), with RdOwn in place of the RdShared below.
 
 #. Socket 2 holds A in M, and the filter records it as owner.
 #. Socket 1's RdShared(A) takes inbound entry 1. The home agent accepts the
