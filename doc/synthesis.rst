@@ -159,12 +159,12 @@ checks the following:
 
 - Every line of the Yosys statistics and of the timing report matches a known
   form, and every section is present, or the script exits with an error.
-- No cell is left unmapped, and the worst slack agrees with the failing list.
-  A listed endpoint at 0.0 ps is accepted, because slack is printed with one
-  decimal.
-- After synthesis it gives cells, area, sequential area, the count of each
-  macro, every array above 4,096 bits held in flops (from ``mem.json``), and
-  the failing endpoints grouped by start and end unit with the 20 worst.
+- The worst slack agrees with the failing list. A listed endpoint at 0.0 ps
+  is accepted, because slack is printed with one decimal.
+- After synthesis no cell may be left unmapped. The summary gives cells,
+  area, sequential area, the count of each macro, every array above 4,096
+  bits held in flops (from ``mem.json``), and the failing endpoints grouped
+  by start and end unit with the 20 worst.
 - After layout it counts the violations in ``5_route_drc.rpt`` and fails as
   given in the table above.
 
@@ -360,7 +360,7 @@ agent model 40 cycles.
 test                     cycles  budget  target         commit
 =======================  ======  ======  =============  ================================
 ``sys/lat_read``         130     86      ``make test``  not recorded, added in e04522e
-``sys/lat_read_active``  99      86      ``make test``  not recorded, added in e04522e
+``sys/lat_read_active``  99      86      ``make test``  not recorded, added in 8051704
 =======================  ======  ======  =============  ================================
 
 Both reads of a test take the same time. ``sys/lat_read`` leaves the link
