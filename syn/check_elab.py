@@ -38,13 +38,18 @@ def undriven(buffers_path):
 
 def main():
     out = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build/elab")
-    for name in ("stat.json", "check.log", "buffers.il"):
+    for name in ("stat.json", "check_hier.log", "check.log", "buffers.il"):
         if not (out / name).is_file():
             fail(f"{out / name} missing, elaboration did not finish")
 
-    check_text = (out / "check.log").read_text()
-    if "Found and reported 0 problems." not in check_text:
-        fail(f"check reported problems, see {out / 'check.log'}")
+    # hierarchical check first, then the flattened one
+    for name in ("check_hier.log", "check.log"):
+        check_text = (out / name).read_text()
+        if "Found and reported 0 problems." not in check_text:
+            for line in check_text.splitlines():
+                if line.startswith("Warning:"):
+                    print(f"elab: {line}")
+            fail(f"check reported problems, see {out / name}")
 
     missing = undriven(out / "buffers.il")
     for name in missing:
@@ -72,7 +77,8 @@ def main():
           f"{top.get('num_memories', 0)} flop arrays of {top.get('num_memory_bits', 0)} bits")
     for cell, count in sorted(blackboxes.items()):
         print(f"elab: {count:4d} x {cell}")
-    print("elab: no latch, no combinational loop, no undriven or multiply driven net")
+    print("elab: no latch, no combinational loop, no undriven or multiply driven net, "
+          "checked per module and flattened")
     return 0
 
 

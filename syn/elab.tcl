@@ -12,7 +12,10 @@ foreach macro {fakeram7_2048x39 fakeram7_64x256 fakeregfile_64x64 fakeregfile_12
 read_liberty -lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
 # ELABORATE
-read_slang -D SYNTHESIS -f $file_list --top $top
+# The flow reads with the hierarchy kept, and slang then gives every module a
+# port for each output of its modports. Two modules on one modport therefore
+# drive the parent's net twice, which only a check before flattening sees.
+read_slang -D SYNTHESIS --keep-hierarchy -f $file_list --top $top
 
 # read_slang drives a variable that nothing assigns with a constant x buffer,
 # so those buffers are dumped here and checked by check_elab.py.
@@ -20,7 +23,12 @@ tee -q -o $out/buffers.il dump t:\$buf
 
 hierarchy -check -top $top
 yosys proc
+
+# UNDRIVEN AND MULTIPLY DRIVEN, PER MODULE
+tee -o $out/check_hier.log check -assert
+
 yosys flatten
+hierarchy -top $top
 opt_clean
 tee -q -o $out/stat.json stat -json
 
@@ -34,5 +42,5 @@ scc -select
 select -assert-none %
 select -clear
 
-# UNDRIVEN, MULTIPLY DRIVEN AND LOOPS
+# UNDRIVEN, MULTIPLY DRIVEN AND LOOPS, FLATTENED
 tee -o $out/check.log check -assert
