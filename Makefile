@@ -24,7 +24,9 @@ $(BUILD_TOPS:%=lint-%): lint-%:
 
 # The macros and the ICG cell come in as blackboxes from the platform's Liberty files.
 # The duo build keeps build/elab, and every other build gets its own folder.
-elab: $(BUILD_TOPS:%=elab-%)
+# The builds are elaborated side by side, each Yosys taking one core and about 3 GB.
+elab:
+	$(MAKE) --no-print-directory --output-sync=target -j 2 $(BUILD_TOPS:%=elab-%)
 
 elab_out = $(if $(filter $(TOP),$(1)),$(ELAB_OUT),$(ELAB_OUT)_$(1:sfx_%=%))
 

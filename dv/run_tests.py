@@ -26,7 +26,7 @@ def read_list(path):
     return tests
 
 
-def build(tb):
+def build(tb, extra=()):
     out = BUILD / tb.name
     out.mkdir(parents=True, exist_ok=True)
     cmd = [
@@ -34,7 +34,7 @@ def build(tb):
         "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "--output-split", "20000", "-j", "2",
         "-CFLAGS", "-O1", "-Mdir", str(out), "--top-module", f"tb_{tb.name}",
-        "-f", str(tb / "tb.f"),
+        "-f", str(tb / "tb.f"), *extra,
     ]
     log = out / "build.log"
     with open(log, "w") as handle:
@@ -42,9 +42,9 @@ def build(tb):
     return tb.name, rc, log
 
 
-def run(tb, name, args, timeout):
+def run(tb, name, args, timeout, log=None):
     out = BUILD / tb
-    log = out / f"{name}.log"
+    log = log or out / f"{name}.log"
     cmd = [str(out / f"Vtb_{tb}"), f"+test={name}", "+verilator+rand+reset+2"] + args
     start = time.time()
     try:
