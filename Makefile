@@ -10,7 +10,8 @@ VLT := rtl/lint/verilator.vlt
 ELAB_OUT := build/elab
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab $(BUILD_TOPS:%=lint-%) $(BUILD_TOPS:%=elab-%) test mutants formal model size synth pnr
+.PHONY: all lint elab $(BUILD_TOPS:%=lint-%) $(BUILD_TOPS:%=elab-%) test mutants formal model size synth pnr \
+	soak coverage
 
 all: lint elab test
 
@@ -61,6 +62,11 @@ size:
 	SIZE_FILE_LIST=$(FILE_LIST) SIZE_TOP=$(TOP) SIZE_OUT=$(SIZE_OUT) \
 		yosys -q -l $(SIZE_OUT)/yosys.log -c syn/size.tcl
 	python3 syn/size_report.py $(SIZE_OUT) --top $(TOP) | tee $(SIZE_OUT)/size.txt
+
+# Outside CI: the random system tests of dv/sys/soak.txt and dv/quad/soak.txt,
+# each run with a new seed. SOAK_ARGS passes run counts or a seed base.
+soak:
+	python3 dv/soak.py -j $(JOBS) $(SOAK_ARGS)
 
 # Outside CI: the OpenROAD flow on syn/config.mk.
 synth:
