@@ -68,6 +68,11 @@ size:
 soak:
 	python3 dv/soak.py -j $(JOBS) $(SOAK_ARGS)
 
+# Outside CI: Verilator line and branch coverage of rtl/ over every test list,
+# per unit, with its own builds in build/coverage.
+coverage:
+	python3 dv/coverage.py -j $(JOBS)
+
 # Outside CI: the OpenROAD flow on syn/config.mk.
 synth:
 	bash syn/run_synth.sh synth

@@ -26,7 +26,7 @@ def read_list(path):
     return tests
 
 
-def build(tb):
+def build(tb, extra=()):
     out = BUILD / tb.name
     out.mkdir(parents=True, exist_ok=True)
     cmd = [
@@ -34,7 +34,7 @@ def build(tb):
         "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
         "-O2", "--output-split", "20000", "-j", "2",
         "-CFLAGS", "-O1", "-Mdir", str(out), "--top-module", f"tb_{tb.name}",
-        "-f", str(tb / "tb.f"),
+        "-f", str(tb / "tb.f"), *extra,
     ]
     log = out / "build.log"
     with open(log, "w") as handle:
