@@ -233,7 +233,8 @@ def main():
     merged.unlink(missing_ok=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data_files)],
                    cwd=ROOT, check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(BUILD / "annotated"), str(merged)],
+    subprocess.run(["verilator_coverage", "--annotate-all", "--annotate", str(BUILD / "annotated"),
+                    str(merged)],
                    cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
     print(f"coverage: {len(data_files)} tests merged into {merged.relative_to(ROOT)}")
     files, stale = tally(read_points(merged), exclusions)
