@@ -10,7 +10,8 @@ VLT := rtl/lint/verilator.vlt
 ELAB_OUT := build/elab
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint elab $(BUILD_TOPS:%=lint-%) $(BUILD_TOPS:%=elab-%) test mutants formal model size synth pnr
+.PHONY: all lint elab $(BUILD_TOPS:%=lint-%) $(BUILD_TOPS:%=elab-%) test mutants formal model size synth pnr \
+	soak coverage
 
 all: lint elab test
 
@@ -24,7 +25,9 @@ $(BUILD_TOPS:%=lint-%): lint-%:
 
 # The macros and the ICG cell come in as blackboxes from the platform's Liberty files.
 # The duo build keeps build/elab, and every other build gets its own folder.
-elab: $(BUILD_TOPS:%=elab-%)
+# The builds are elaborated side by side, each Yosys taking one core and about 3 GB.
+elab:
+	$(MAKE) --no-print-directory --output-sync=target -j 2 $(BUILD_TOPS:%=elab-%)
 
 elab_out = $(if $(filter $(TOP),$(1)),$(ELAB_OUT),$(ELAB_OUT)_$(1:sfx_%=%))
 
@@ -59,6 +62,16 @@ size:
 	SIZE_FILE_LIST=$(FILE_LIST) SIZE_TOP=$(TOP) SIZE_OUT=$(SIZE_OUT) \
 		yosys -q -l $(SIZE_OUT)/yosys.log -c syn/size.tcl
 	python3 syn/size_report.py $(SIZE_OUT) --top $(TOP) | tee $(SIZE_OUT)/size.txt
+
+# Outside CI: the random system tests of dv/sys/soak.txt and dv/quad/soak.txt,
+# each run with a new seed. SOAK_ARGS passes run counts or a seed base.
+soak:
+	python3 dv/soak.py -j $(JOBS) $(SOAK_ARGS)
+
+# Outside CI: Verilator line and branch coverage of rtl/ over every test list,
+# per unit, with its own builds in build/coverage.
+coverage:
+	python3 dv/coverage.py -j $(JOBS)
 
 # Outside CI: the OpenROAD flow on syn/config.mk.
 synth:
