@@ -626,7 +626,8 @@ end
 `SYS_TEST("replay_sleep_entry", test_replay_sleep_entry())
 `SYS_TEST("pm_handshake_crc", test_pm_handshake_crc())
 `SYS_TEST("lost_last_flit", test_lost_last_flit())
-`SYS_TESTS({"reset_bridge_alone", "reset_bridge_alone_6", "reset_bridge_alone_8"}, test_reset_bridge_alone(1, test_cycles))
+`SYS_TESTS({"reset_bridge_alone", "reset_bridge_alone_6", "reset_bridge_alone_8", "reset_bridge_alone_101"},
+          test_reset_bridge_alone(1, test_cycles))
 `SYS_TEST("reset_bridge_alone_0", test_reset_bridge_alone(0, test_cycles))
 `SYS_TEST("link_down_drain", test_link_down_drain(test_cycles))
 `SYS_TEST("link_down_send_full", test_link_down_send_full(test_cycles))

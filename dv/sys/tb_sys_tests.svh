@@ -43,9 +43,11 @@ task automatic do_reset(input bit platform, input int cycles);
   rst_n <= 0;
   u_phy01.down = 1;
   u_phy10.down = 1;
+  // phy_link_up must not fall before the bridge sees the reset, or it would
+  // be a fatal link error.
   for (int s = 0; s < SOCKETS; s++) begin
     fabric[s].reset();
-    link_up[s] = delay < 0;
+    link_up[s] <= delay < 0;
   end
   if (platform) begin
     ref_model.reset_all();
@@ -150,7 +152,13 @@ initial begin
   for (int s = 0; s < SOCKETS; s++) begin
     int phases[3];
     phases = '{0, 0, 0};
-    foreach (fabric[s].home.ctx[tag]) phases[fabric[s].home.ctx[tag].phase]++;
+    foreach (fabric[s].home.ctx[tag]) begin
+      phases[fabric[s].home.ctx[tag].phase]++;
+      if (fabric[s].home.ctx[tag].phase == HOME_ACK)
+        $display("home %0d: tag %0d line %h granted to node %0d, from the bridge %0d, started at %0d, waits for CompAck", s,
+                 tag, fabric[s].home.ctx[tag].req.addr, fabric[s].home.ctx[tag].req.src,
+                 fabric[s].home.ctx[tag].from_bridge, fabric[s].home.ctx[tag].started);
+    end
     $display("socket %0d fabric: home %0d waiting, %0d snooping, %0d waiting for CompAck, %0d for writeback data, %0d WbGo to send; %0d snoops open; to the bridge %0d SNP, %0d RSP, %0d DAT queued with %0d, %0d, %0d credits",
              s, fabric[s].home.waiting.size(), phases[HOME_SNOOP], phases[HOME_ACK], phases[HOME_WB],
              fabric[s].home.goes.size(), fabric[s].combine.size(), fabric[s].snp_queue.size(), fabric[s].rsp_queue.size(),
