@@ -6,8 +6,9 @@ module sfx_in_data
     parameter int ENTRIES = IN_ENTRIES,
     parameter int SNOOP_ENTRIES = RSNP_ENTRIES
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [MAX_SOCKETS-1:0] socket_usable,
 
     // WRITES
            sfx_stream_if.dst link_dat_in,
@@ -261,7 +262,7 @@ module sfx_in_data
       .rst_n    (rst_n),
       .push     (link_push),
       .push_data(link_push_entry),
-      .pop      (link_dat.valid && link_dat.ready),
+      .pop      (link_head_leave),
       .head     (link_head),
       .empty    (link_out_empty),
       .full     (),
@@ -269,9 +270,17 @@ module sfx_in_data
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign link_dat.valid   = !link_out_empty;
+  // A flit for a socket whose link has failed is dropped at the head of the
+  // queue. The link's own queue may be full and never drain, and the flit
+  // would otherwise hold every later job and its entry forever.
+  logic link_head_dead;
+  logic link_head_leave;
+
+  assign link_head_dead   = !link_out_empty && !socket_usable[link_head.flit.socket];
+  assign link_head_leave  = (link_dat.valid && link_dat.ready) || link_head_dead;
+  assign link_dat.valid   = !link_out_empty && socket_usable[link_head.flit.socket];
   assign link_dat.data    = link_head.flit;
-  assign link_done_valid  = link_dat.valid && link_dat.ready && link_head.last;
+  assign link_done_valid  = link_head_leave && link_head.last;
   assign link_done_buffer = link_head.buffer;
   assign link_done_index  = link_head.index;
 

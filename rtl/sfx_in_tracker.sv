@@ -384,6 +384,7 @@ module sfx_in_tracker
   ) u_data (
       .clk             (clk),
       .rst_n           (rst_n),
+      .socket_usable   (socket_usable),
       .link_dat_in     (link_dat_in),
       .link_write_valid(link_write_valid),
       .link_write      (link_write),

@@ -607,9 +607,10 @@ module tb_inbound;
   // ready of the DUT outputs, with optional random backpressure
   bit local_snoop_stall = 0;  // the fabric takes a bridge snoop one cycle in eight
   bit home_rsp_stall = 0;  // the fabric takes no bridge response
+  bit link_dat_full = 0;  // the link's data queue takes nothing
   always @(posedge clk) begin
     it_ls_rsp.ready <= ($urandom_range(99) >= backpressure);
-    it_ls_dat.ready <= ($urandom_range(99) >= backpressure);
+    it_ls_dat.ready <= !link_dat_full && ($urandom_range(99) >= backpressure);
     it_fp_req.ready <= ($urandom_range(99) >= backpressure);
     it_fp_snp.ready <= local_snoop_stall ? (cycle % 8 == 7) :
         ($urandom_range(99) >= backpressure);
@@ -1947,6 +1948,44 @@ module tb_inbound;
     wait_idle();
   endtask
 
+  task automatic t_link_down_dat_full();
+    // The link's data queue is full when the read's data job reaches it, and
+    // then the link fails. The entry must still acknowledge the home and free.
+    localparam int DRAIN_LIMIT = 200;
+    int e;
+    int waited = 0;
+    line_addr_t a = line_at(24, 1);
+    link_dat_full = 1;
+    r_read(a, 0, e);
+    while (!it_ls_dat.valid) begin
+      if (waited++ > 5000) $fatal(1, "watchdog: the read's data never reached the link");
+      @(posedge clk);
+    end
+    cycles(10);
+    link_usable <= 1'b0;
+    waited = 0;
+    while (home_compacks < 1 && waited < DRAIN_LIMIT) begin
+      waited++;
+      @(posedge clk);
+    end
+    if (home_compacks != 1)
+      fail($sformatf("entry waiting on a dead link sent no CompAck within %0d cycles", DRAIN_LIMIT));
+    cycles(20);
+    for (int i = 0; i < IN_ENTRIES; i++)
+    if (u_in_tracker.entry_q[i].state != 0)
+      fail($sformatf("request entry %0d still busy after the link failed", i));
+    for (int k = 0; k < ACK_ENTRIES; k++)
+    if (u_in_tracker.u_ack_table.entry_q[k].state != 0)
+      fail($sformatf("CompAck table entry %0d still busy after the link failed", k));
+    if (rctx[e].beats != 0) fail("data sent over a link that is down");
+    expect_filter(a, 0, 0);
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    rctx[e].kind = R_FREE;
+    link_dat_full = 0;
+    link_usable <= 1'b1;
+    wait_idle();
+  endtask
+
   task automatic t_stress_pool();
     // enough reads to use every request entry, REQ credit and CompAck entry
     int e;
@@ -2393,6 +2432,7 @@ module tb_inbound;
       "isolated_sink_full": t_isolated_sink_full(0);
       "isolated_evict_data": t_isolated_sink_full(1);
       "link_down": t_link_down();
+      "link_down_dat_full": t_link_down_dat_full();
       "stress_pool", "stress_pool_bp": t_stress_pool();
       "compack_before_move": t_compack_before_move();
       "snoop_misses_queued_wb": t_snoop_misses_queued_wb();

@@ -1,8 +1,10 @@
 // Checker for sfx_in_tracker: wake lists, allocation and credits.
 module sfx_in_tracker_chk
   import sfx_pkg::*;
+  import sfx_in_pkg::*;
 #(
-    parameter int LINKS = 1
+    parameter int LINKS = 1,
+    parameter int DEAD_LINK_BOUND = 1024  // cycles
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -31,6 +33,8 @@ module sfx_in_tracker_chk
     input logic                         fab_dat_valid,
     input logic                         report_push,
     input logic                         report_full,
+    input req_entry_t                   entry_q          [ IN_ENTRIES],
+    input logic       [MAX_SOCKETS-1:0] socket_usable,
 
     // OUTPUT STREAMS
     input logic      [LINKS-1:0] link_usable,
@@ -99,6 +103,54 @@ module sfx_in_tracker_chk
   a_one_owner_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !two_owners)
   else $error("sfx_in_tracker_chk: two active transactions on one line");
+
+  // ---------------------------------------------------------------------------
+  // DRAIN AFTER A FATAL LINK ERROR
+  // ---------------------------------------------------------------------------
+  // An entry that waits on the link of a lost socket must free. The count
+  // starts when the entry is seen in a link wait state and runs until the
+  // entry frees, so it covers the filter move and fabric ports the drain
+  // passes through afterwards. The bound is far above their waits in the
+  // testbenches and far below the completion bound.
+  localparam int DEAD_COUNT_W = $clog2(DEAD_LINK_BOUND + 1);
+
+  logic [  IN_ENTRIES-1:0] link_wait;
+  logic [  IN_ENTRIES-1:0] dead_wait_q;
+  logic [DEAD_COUNT_W-1:0] dead_count_q[IN_ENTRIES];
+
+  always_comb begin
+    for (int i = 0; i < IN_ENTRIES; i++) begin
+      unique case (entry_q[i].state)
+        RQ_ERR_RSP, RQ_RD_ERR_RSP, RQ_RD_SEND_BUSY, RQ_WB_PULL, RQ_WB_DATA_WAIT, RQ_WB_COMP:
+        link_wait[i] = !socket_usable[entry_q[i].socket];
+        default: link_wait[i] = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < IN_ENTRIES; i++) begin
+      if (!rst_n || entry_q[i].state == RQ_FREE || socket_usable[entry_q[i].socket]) begin
+        dead_wait_q[i]  <= 1'b0;
+        dead_count_q[i] <= '0;
+      end else if (dead_wait_q[i] || link_wait[i]) begin
+        dead_wait_q[i] <= 1'b1;
+        if (dead_count_q[i] != DEAD_COUNT_W'(DEAD_LINK_BOUND)) begin
+          dead_count_q[i] <= dead_count_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < IN_ENTRIES; i++) begin : g_dead_link
+    a_dead_link_entry_frees :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     dead_count_q[i] != DEAD_COUNT_W'(DEAD_LINK_BOUND))
+    else
+      $error(
+          "sfx_in_tracker_chk: entry %0d waits on a lost link for %0d cycles", i, DEAD_LINK_BOUND
+      );
+  end
 
   // ---------------------------------------------------------------------------
   // ALLOCATION AND CREDITS

@@ -29,6 +29,8 @@ bind sfx_in_tracker sfx_in_tracker_chk #(
     .fab_dat_valid    (fab_dat_out.valid),
     .report_push      (snoop_report_push),
     .report_full      (report_full),
+    .entry_q          (entry_q),
+    .socket_usable    (socket_usable),
     .link_usable      (link_usable),
     .isolated         (cfg.isolated),
     .link_rsp_ready   (link_rsp.ready),
