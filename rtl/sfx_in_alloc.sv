@@ -53,7 +53,8 @@ module sfx_in_alloc
     output logic [IN_INDEX_W-1:0] alloc_tail_index,
     output logic alloc_xs_busy,  // export context of the line active
     output logic alloc_xs_released,  // and released in this cycle
-    output tag_t alloc_xs_tag
+    output tag_t alloc_xs_tag,
+    output logic [ENTRIES-1:0] alloc_tail_hits  // registered, before this cycle's events
 );
 
   // ---------------------------------------------------------------------------
@@ -159,6 +160,8 @@ module sfx_in_alloc
       s2_tail_ack_q <= s1_tail_ack_next;
     end
   end
+
+  assign alloc_tail_hits = s2_valid_q ? s2_tail_req_q : '0;
 
   always_comb begin
     alloc_valid       = s2_valid_q && free_found;

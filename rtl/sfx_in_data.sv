@@ -27,6 +27,7 @@ module sfx_in_data
     output logic                              link_job_ready,
     input  in_link_job_t                      link_job,
     output logic                              link_done_valid,
+    output logic                              link_done_pending,
     output in_buffer_e                        link_done_buffer,
     output logic             [IN_INDEX_W-1:0] link_done_index,
            sfx_stream_if.src                  link_dat,
@@ -36,6 +37,7 @@ module sfx_in_data
     output logic                              fab_job_ready,
     input  in_fab_job_t                       fab_job,
     output logic                              fab_done_valid,
+    output logic                              fab_done_pending,
     output logic             [IN_INDEX_W-1:0] fab_done_index,
            sfx_stream_if.src                  fab_dat_out
 );
@@ -199,16 +201,19 @@ module sfx_in_data
   logic                           link_beat_q;  // next beat to read
   logic                           link_inflight_q;
   link_out_t                      link_inflight_entry_q;
-  logic                           link_push;
+  logic                           link_push;  // offered flit kept for a later cycle
   link_out_t                      link_push_entry;
   link_out_t                      link_head;
   logic                           link_out_empty;
   logic         [OUT_COUNT_W-1:0] link_out_count;
   logic                           link_room;
+  in_link_job_t                   link_cur;  // job of this cycle's read
 
+  // An idle engine reads the first beat of a job in the cycle it takes it.
+  assign link_cur = link_busy_q ? link_job_q : link_job;
   assign link_room = (link_out_count + OUT_COUNT_W'(link_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH);
-  assign link_wants_read = link_busy_q && link_room;
-  assign link_wants_req = link_wants_read && link_job_q.buffer == BUF_REQ;
+  assign link_wants_read = (link_busy_q || link_job_valid) && link_room;
+  assign link_wants_req = link_wants_read && link_cur.buffer == BUF_REQ;
   assign link_job_ready = rst_n && (!link_busy_q || (link_read && link_beat_q));
 
   always_ff @(posedge clk) begin
@@ -234,14 +239,14 @@ module sfx_in_data
       link_job_q <= link_job;
     end
     if (link_read) begin
-      link_inflight_entry_q.flit.socket <= link_job_q.socket;
-      link_inflight_entry_q.flit.tag    <= link_job_q.tag;
+      link_inflight_entry_q.flit.socket <= link_cur.socket;
+      link_inflight_entry_q.flit.tag    <= link_cur.tag;
       link_inflight_entry_q.flit.beat   <= link_beat_q;
-      link_inflight_entry_q.flit.meta   <= link_job_q.meta;
+      link_inflight_entry_q.flit.meta   <= link_cur.meta;
       link_inflight_entry_q.flit.data   <= '0;
       link_inflight_entry_q.last        <= link_beat_q;
-      link_inflight_entry_q.buffer      <= link_job_q.buffer;
-      link_inflight_entry_q.index       <= link_job_q.index;
+      link_inflight_entry_q.buffer      <= link_cur.buffer;
+      link_inflight_entry_q.index       <= link_cur.index;
     end
   end
 
@@ -250,7 +255,28 @@ module sfx_in_data
     link_push_entry.flit.data = (link_inflight_entry_q.buffer == BUF_REQ) ? req_rdata : snp_rdata;
   end
 
-  assign link_push = link_inflight_q;
+  // A flit read while the queue is empty is offered at once and enters the
+  // queue only if the link does not take it.
+  //
+  // A flit for a socket whose link has failed is dropped when it is offered.
+  // The link's own queue may be full and never drain, and the flit would
+  // otherwise hold every later job and its entry forever.
+  logic      link_offer_valid;
+  link_out_t link_offer;
+  logic      link_offer_dead;
+  logic      link_offer_leave;
+
+  assign link_offer_valid  = !link_out_empty || link_inflight_q;
+  assign link_offer        = link_out_empty ? link_push_entry : link_head;
+  assign link_offer_dead   = link_offer_valid && !socket_usable[link_offer.flit.socket];
+  assign link_offer_leave  = (link_dat.valid && link_dat.ready) || link_offer_dead;
+  assign link_push         = link_inflight_q && !(link_out_empty && link_offer_leave);
+  assign link_dat.valid    = link_offer_valid && socket_usable[link_offer.flit.socket];
+  assign link_dat.data     = link_offer.flit;
+  assign link_done_valid   = link_offer_leave && link_offer.last;
+  assign link_done_pending = link_offer_valid && link_offer.last;
+  assign link_done_buffer  = link_offer.buffer;
+  assign link_done_index   = link_offer.index;
 
   // queue status outputs that are not needed here stay open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -262,27 +288,13 @@ module sfx_in_data
       .rst_n    (rst_n),
       .push     (link_push),
       .push_data(link_push_entry),
-      .pop      (link_head_leave),
+      .pop      (!link_out_empty && link_offer_leave),
       .head     (link_head),
       .empty    (link_out_empty),
       .full     (),
       .count    (link_out_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  // A flit for a socket whose link has failed is dropped at the head of the
-  // queue. The link's own queue may be full and never drain, and the flit
-  // would otherwise hold every later job and its entry forever.
-  logic link_head_dead;
-  logic link_head_leave;
-
-  assign link_head_dead   = !link_out_empty && !socket_usable[link_head.flit.socket];
-  assign link_head_leave  = (link_dat.valid && link_dat.ready) || link_head_dead;
-  assign link_dat.valid   = !link_out_empty && socket_usable[link_head.flit.socket];
-  assign link_dat.data    = link_head.flit;
-  assign link_done_valid  = link_head_leave && link_head.last;
-  assign link_done_buffer = link_head.buffer;
-  assign link_done_index  = link_head.index;
 
   // ---------------------------------------------------------------------------
   // FABRIC SEND ENGINE
@@ -386,6 +398,7 @@ module sfx_in_data
   assign fab_dat_out.valid = !fab_out_empty;
   assign fab_dat_out.data  = fab_head_out.beat;
   assign fab_done_valid    = fab_dat_out.valid && fab_dat_out.ready && fab_head_out.last;
+  assign fab_done_pending  = !fab_out_empty && fab_head_out.last;
   assign fab_done_index    = fab_head_out.index;
 
   // ---------------------------------------------------------------------------
@@ -396,16 +409,16 @@ module sfx_in_data
     req_raddr = '0;
     snp_ren   = 1'b0;
     snp_raddr = '0;
-    if (link_read && link_job_q.buffer == BUF_REQ) begin
+    if (link_read && link_cur.buffer == BUF_REQ) begin
       req_ren   = 1'b1;
-      req_raddr = {link_job_q.index, link_beat_q};
+      req_raddr = {link_cur.index, link_beat_q};
     end else if (fab_read) begin
       req_ren   = 1'b1;
       req_raddr = {fab_job_q.index, fab_beat_q};
     end
-    if (link_read && link_job_q.buffer == BUF_SNP) begin
+    if (link_read && link_cur.buffer == BUF_SNP) begin
       snp_ren   = 1'b1;
-      snp_raddr = SNP_ROW_W'({link_job_q.index[RSNP_INDEX_W-1:0], link_beat_q});
+      snp_raddr = SNP_ROW_W'({link_cur.index[RSNP_INDEX_W-1:0], link_beat_q});
     end
   end
 

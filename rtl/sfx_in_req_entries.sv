@@ -42,6 +42,7 @@ module sfx_in_req_entries
     input logic alloc_xs_busy,
     input logic alloc_xs_released,
     input tag_t alloc_xs_tag,
+    input logic [ENTRIES-1:0] alloc_tail_hits,  // registered CAM hits of the request
 
     // RETIREMENT AND WAKE
     output logic [MAX_SOCKETS-1:0] req_credit_return,
@@ -67,16 +68,18 @@ module sfx_in_req_entries
     input logic                         fab_req_ready,
     input logic                         fab_job_ready,
     input logic                         fab_done_valid,
+    input logic                         fab_done_pending,
     input logic       [ IN_INDEX_W-1:0] fab_done_index,
     input logic                         send_accept,
     input logic                         send_usable,
     input logic       [ACK_INDEX_W-1:0] ack_alloc_index,
     input logic                         link_done_valid,
+    input logic                         link_done_pending,  // last flit at the queue head
     input in_buffer_e                   link_done_buffer,
     input logic       [ IN_INDEX_W-1:0] link_done_index,
     input logic                         move_valid,
-    input logic                         pin_drop_valid,    // pin dropped on the move channel
-    input logic                         move_stall,        // offered and not taken
+    input logic                         pin_drop_valid,     // pin dropped on the move channel
+    input logic                         move_stall,         // offered and not taken
     input logic       [ IN_INDEX_W-1:0] move_req_index,
 
     // FILTER
@@ -94,6 +97,11 @@ module sfx_in_req_entries
     /* verilator lint_on UNUSEDSIGNAL */
 
     // INBOUND MESSAGES
+    input logic link_write_seen,  // arrivals, matched or not
+    input logic link_rsp_seen,
+    input logic fab_write_head,
+    input logic fab_rsp_seen,
+    input logic done_valid,
     input logic link_write_ok,
     input logic link_write_snoop,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -152,6 +160,7 @@ module sfx_in_req_entries
   logic [ENTRIES-1:0] want_fab_req;
   logic [ENTRIES-1:0] want_link_rsp;
   logic [ENTRIES-1:0] want_send;
+  logic [ENTRIES-1:0] send_soon;
   logic [ENTRIES-1:0] want_fab_job;
   logic [ENTRIES-1:0] want_filter_write;
   logic [ENTRIES-1:0] want_filter_check;
@@ -159,6 +168,10 @@ module sfx_in_req_entries
   logic [ENTRIES-1:0] is_done;
 
   logic [ENTRIES-1:0] is_free;
+  logic [ENTRIES-1:0] fab_head_hit;  // home data at the fabric queue head names the entry
+
+  assign fab_head_hit = (fab_write_head && fab_write_tag.space == TAG_IN &&
+                         fab_write.op == FDAT_DATA) ? ENTRIES'(1) << fab_write_tag.index : '0;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -173,6 +186,8 @@ module sfx_in_req_entries
       want_link_rsp[i]     = usable && (st == RQ_ERR_RSP || st == RQ_RD_ERR_RSP ||
                                         st == RQ_WB_PULL || st == RQ_WB_COMP);
       want_send[i] = st == RQ_RD_SEND;
+      send_soon[i] = st == RQ_RD_WAIT && entry_q[i].done_seen &&
+                     (entry_q[i].data_seen || (entry_q[i].data_beat0 && fab_head_hit[i]));
       want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
       want_filter_write[i] = entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_WRITE);
       want_filter_check[i] = st == RQ_WB_CHECK;
@@ -187,15 +202,17 @@ module sfx_in_req_entries
     end
   end
 
-  logic [IN_INDEX_W:0] done_sel;
-
-  // Allocation and retirement take the lowest entry, so light load keeps the
-  // upper groups gated. The ports rotate, so that no entry waits forever.
+  // Retirement takes the lowest entry, so light load keeps the upper groups
+  // gated. The ports rotate, so that no entry waits forever.
   function automatic logic [IN_INDEX_W:0] rotate(logic [ENTRIES-1:0] vec,
                                                  logic [IN_INDEX_W-1:0] pointer);
     logic [ENTRIES-1:0] upper;
     upper = vec & ~((ENTRIES'(1) << pointer) - 1'b1);
     return (|upper) ? lowest(upper) : lowest(vec);
+  endfunction
+
+  function automatic logic [ENTRIES-1:0] one_hot(logic [IN_INDEX_W:0] sel);
+    return sel[IN_INDEX_W] ? ENTRIES'(1) << sel[IN_INDEX_W-1:0] : '0;
   endfunction
 
   typedef enum int {
@@ -210,20 +227,94 @@ module sfx_in_req_entries
     PORTS
   } port_e;
 
-  logic [IN_INDEX_W-1:0] pointer_q                                      [PORTS];
-  logic [     PORTS-1:0] granted;
-  logic [     PORTS-1:0] stalled;  // offered on an output and not taken
-  logic [IN_INDEX_W-1:0] granted_index                                  [PORTS];
+  logic [IN_INDEX_W-1:0] pointer_q[PORTS];
+  logic [PORTS-1:0] granted;
+  logic [PORTS-1:0] stalled;  // offered on an output and not taken
+  logic [IN_INDEX_W-1:0] granted_index[PORTS];
+  logic [ENTRIES-1:0] want[PORTS];
+  logic [ENTRIES-1:0] soon[PORTS];  // wants the port from the next cycle on
+  logic [IN_INDEX_W:0] pick_q[PORTS];
+  logic [IN_INDEX_W:0] pick_next[PORTS];
+  logic [PORTS-1:0] pick_live;
+  logic [IN_INDEX_W:0] done_sel;
 
-  assign search_sel   = rotate(want_search, pointer_q[PORT_SEARCH]);
-  assign fab_req_sel  = rotate(want_fab_req, pointer_q[PORT_FAB_REQ]);
-  assign link_rsp_sel = rotate(want_link_rsp, pointer_q[PORT_LINK_RSP]);
-  assign send_sel     = rotate(want_send, pointer_q[PORT_SEND]);
-  assign fab_job_sel  = rotate(want_fab_job, pointer_q[PORT_FAB_JOB]);
-  assign write_sel    = rotate(want_filter_write, pointer_q[PORT_WRITE]);
-  assign check_sel    = rotate(want_filter_check, pointer_q[PORT_CHECK]);
-  assign move_sel     = rotate(want_filter_move, pointer_q[PORT_MOVE]);
-  assign done_sel     = lowest(is_done);
+  // ---------------------------------------------------------------------------
+  // PICKS ONE CYCLE AHEAD
+  // ---------------------------------------------------------------------------
+  // Every port serves an entry picked in the cycle before from registered
+  // state, so a pick never acts in the cycle it is made. A pick stays until
+  // its port takes it, and the next pick leaves out the entry being served.
+  // An entry leaves a port's states only through that port, except that a
+  // link response is withdrawn when its socket becomes unusable.
+  //
+  // Entries that are certain to want a port in the next cycle are picked
+  // with those that want it now, which keeps the read path as short as with
+  // a pick in the same cycle: a read that has its data and self-snoop result
+  // goes to the send port, and a new read with no older request for its line
+  // goes to the fabric request port.
+  always_comb begin
+    want[PORT_SEARCH]   = want_search;
+    want[PORT_FAB_REQ]  = want_fab_req;
+    want[PORT_LINK_RSP] = want_link_rsp;
+    want[PORT_SEND]     = want_send;
+    want[PORT_FAB_JOB]  = want_fab_job;
+    want[PORT_WRITE]    = want_filter_write;
+    want[PORT_CHECK]    = want_filter_check;
+    want[PORT_MOVE]     = want_filter_move;
+    for (int p = 0; p < PORTS; p++) begin
+      soon[p] = '0;
+    end
+    soon[PORT_SEND] = send_soon;
+    if (alloc_valid && !alloc_not_home && !alloc_park && !alloc_xs_busy) begin
+      if (alloc_msg.op == OP_W'(LREQ_WB)) begin
+        soon[PORT_CHECK][alloc_index] = 1'b1;
+      end else begin
+        soon[PORT_FAB_REQ][alloc_index] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      pick_live[p] = pick_q[p][IN_INDEX_W];
+    end
+    pick_live[PORT_LINK_RSP] = pick_q[PORT_LINK_RSP][IN_INDEX_W] &&
+                               want_link_rsp[pick_q[PORT_LINK_RSP][IN_INDEX_W-1:0]];
+    pick_live[PORT_SEND] = pick_q[PORT_SEND][IN_INDEX_W] &&
+                           want_send[pick_q[PORT_SEND][IN_INDEX_W-1:0]];
+    for (int p = 0; p < PORTS; p++) begin
+      pick_next[p] =
+          rotate((want[p] | soon[p]) & ~(pick_live[p] ? one_hot(pick_q[p]) : '0), pointer_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (!rst_n) begin
+        pick_q[p] <= '0;
+      end else if (!pick_live[p] || granted[p]) begin
+        pick_q[p] <= pick_next[p];
+      end
+    end
+  end
+
+  assign search_sel   = pick_q[PORT_SEARCH];
+  assign fab_req_sel  = pick_q[PORT_FAB_REQ];
+  assign link_rsp_sel = {pick_live[PORT_LINK_RSP], pick_q[PORT_LINK_RSP][IN_INDEX_W-1:0]};
+  assign send_sel     = {pick_live[PORT_SEND], pick_q[PORT_SEND][IN_INDEX_W-1:0]};
+  assign fab_job_sel  = pick_q[PORT_FAB_JOB];
+  assign write_sel    = pick_q[PORT_WRITE];
+  assign check_sel    = pick_q[PORT_CHECK];
+  assign move_sel     = pick_q[PORT_MOVE];
+
+  // An entry in the done state retires in the cycle after its pick.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_sel <= '0;
+    end else begin
+      done_sel <= lowest(is_done & ~one_hot(done_sel));
+    end
+  end
 
   always_comb begin
     granted[PORT_SEARCH]         = recheck_issue;
@@ -373,7 +464,7 @@ module sfx_in_req_entries
         end
 
         RQ_RD_ISSUE, RQ_WB_REQ: begin
-          if (fab_req_ready && fab_req_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+          if (granted[PORT_FAB_REQ] && fab_req_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
             entry_d[i].state = (entry_q[i].state == RQ_RD_ISSUE) ? RQ_RD_WAIT : RQ_WB_GO_WAIT;
           end
         end
@@ -402,6 +493,9 @@ module sfx_in_req_entries
             entry_d[i].home_tag   = fab_write.home_tag;
             if (entry_q[i].data_beat0) begin
               entry_d[i].data_seen = 1'b1;
+              if (entry_q[i].done_seen) begin
+                entry_d[i].state = RQ_RD_SEND;
+              end
             end
           end
           if (entry_q[i].done_seen && entry_q[i].data_seen) begin
@@ -413,7 +507,7 @@ module sfx_in_req_entries
         end
 
         RQ_RD_FWD, RQ_WB_SEND, RQ_WB_CANCEL_SEND: begin
-          if (fab_job_ready && fab_job_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+          if (granted[PORT_FAB_JOB] && fab_job_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
             unique case (entry_q[i].state)
               RQ_RD_FWD:  entry_d[i].state = RQ_RD_FWD_BUSY;
               RQ_WB_SEND: entry_d[i].state = RQ_WB_SEND_BUSY;
@@ -527,7 +621,7 @@ module sfx_in_req_entries
         end
 
         RQ_DONE: begin
-          if (done_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
+          if (done_sel[IN_INDEX_W] && done_sel[IN_INDEX_W-1:0] == IN_INDEX_W'(i)) begin
             entry_d[i].state  = RQ_FREE;
             entry_d[i].in_cam = 1'b0;
           end
@@ -606,7 +700,6 @@ module sfx_in_req_entries
   logic [IN_INDEX_W-1:0] event_index [EVENTS];
   logic [   ENTRIES-1:0] event_hit;
   logic [   ENTRIES-1:0] drain;
-  logic [    GROUPS-1:0] group_event;
 
   always_comb begin
     event_valid[EV_ALLOC] = alloc_valid;
@@ -654,13 +747,103 @@ module sfx_in_req_entries
   end
 
   always_comb begin
-    event_hit   = '0;
-    group_event = '0;
+    event_hit = '0;
     for (int e = 0; e < EVENTS; e++) begin
       if (event_valid[e]) begin
         event_hit[event_index[e]] = 1'b1;
-        group_event[GROUP_W'(event_index[e]>>GROUP_SHIFT)] = 1'b1;
       end
+    end
+  end
+
+  // A group's clock request covers every event that may touch it, and is
+  // decoded from registered picks, queue heads and pipeline stages, so a
+  // port's ready never reaches a clock gate. Messages that arrive from other
+  // units ask for the clock of the entry their tag names.
+  typedef enum int {
+    CK_ALLOC,
+    CK_RECHECK,
+    CK_RECHECK_RESULT,
+    CK_LINK_RSP,
+    CK_FAB_REQ,
+    CK_LINK_WRITE,
+    CK_LINK_CANCEL,
+    CK_DONE,
+    CK_FAB_WRITE,
+    CK_FAB_RSP,
+    CK_FAB_JOB,
+    CK_FAB_DONE,
+    CK_SEND,
+    CK_LINK_DONE,
+    CK_MOVE,
+    CK_WRITE,
+    CK_CHECK,
+    CK_FILTER_RSP,
+    CK_RETIRE,
+    CK_WAKE_REQ,
+    CK_WAKE_ACK,
+    CLOCKS
+  } clock_e;
+
+  logic [    CLOCKS-1:0] clock_valid;
+  logic [IN_INDEX_W-1:0] clock_index  [CLOCKS];
+  logic [    GROUPS-1:0] group_event;
+  logic [    GROUPS-1:0] group_append;
+
+  always_comb begin
+    clock_valid[CK_ALLOC] = alloc_valid;
+    clock_index[CK_ALLOC] = alloc_index;
+    clock_valid[CK_RECHECK] = search_sel[IN_INDEX_W];
+    clock_index[CK_RECHECK] = search_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_RECHECK_RESULT] = recheck_wait_q;
+    clock_index[CK_RECHECK_RESULT] = recheck_index_q;
+    clock_valid[CK_LINK_RSP] = pick_q[PORT_LINK_RSP][IN_INDEX_W];
+    clock_index[CK_LINK_RSP] = pick_q[PORT_LINK_RSP][IN_INDEX_W-1:0];
+    clock_valid[CK_FAB_REQ] = fab_req_sel[IN_INDEX_W];
+    clock_index[CK_FAB_REQ] = fab_req_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_LINK_WRITE] = link_write_seen && link_write_tag.space == TAG_IN;
+    clock_index[CK_LINK_WRITE] = link_write_tag.index;
+    clock_valid[CK_LINK_CANCEL] = link_rsp_seen && link_rsp_tag.space == TAG_IN;
+    clock_index[CK_LINK_CANCEL] = link_rsp_tag.index;
+    clock_valid[CK_DONE] = done_valid;
+    clock_index[CK_DONE] = done_index;
+    clock_valid[CK_FAB_WRITE] = fab_write_head && fab_write_tag.space == TAG_IN;
+    clock_index[CK_FAB_WRITE] = fab_write_tag.index;
+    clock_valid[CK_FAB_RSP] = fab_rsp_seen && fab_rsp_tag.space == TAG_IN;
+    clock_index[CK_FAB_RSP] = fab_rsp_tag.index;
+    clock_valid[CK_FAB_JOB] = fab_job_sel[IN_INDEX_W];
+    clock_index[CK_FAB_JOB] = fab_job_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_FAB_DONE] = fab_done_pending;
+    clock_index[CK_FAB_DONE] = fab_done_index;
+    clock_valid[CK_SEND] = send_sel[IN_INDEX_W];
+    clock_index[CK_SEND] = send_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_LINK_DONE] = link_done_pending && link_done_buffer == BUF_REQ;
+    clock_index[CK_LINK_DONE] = link_done_index;
+    clock_valid[CK_MOVE] = move_sel[IN_INDEX_W];
+    clock_index[CK_MOVE] = move_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_WRITE] = write_sel[IN_INDEX_W];
+    clock_index[CK_WRITE] = write_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_CHECK] = check_sel[IN_INDEX_W];
+    clock_index[CK_CHECK] = check_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_FILTER_RSP] = filter_rsp_mine;
+    clock_index[CK_FILTER_RSP] = filter_rsp_index;
+    clock_valid[CK_RETIRE] = done_sel[IN_INDEX_W];
+    clock_index[CK_RETIRE] = done_sel[IN_INDEX_W-1:0];
+    clock_valid[CK_WAKE_REQ] = event_valid[EV_WAKE_REQ];
+    clock_index[CK_WAKE_REQ] = event_index[EV_WAKE_REQ];
+    clock_valid[CK_WAKE_ACK] = event_valid[EV_WAKE_ACK];
+    clock_index[CK_WAKE_ACK] = event_index[EV_WAKE_ACK];
+  end
+
+  // the tail that a parked request joins is one of the registered CAM hits
+  always_comb begin
+    group_event = '0;
+    for (int c = 0; c < CLOCKS; c++) begin
+      if (clock_valid[c]) begin
+        group_event[GROUP_W'(clock_index[c]>>GROUP_SHIFT)] = 1'b1;
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      group_append[g] = |alloc_tail_hits[g*GROUP_ENTRIES+:GROUP_ENTRIES];
     end
   end
 
@@ -690,7 +873,8 @@ module sfx_in_req_entries
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     req_entry_t group_q[GROUP_ENTRIES];
 
-    assign group_req[g] = !rst_n || group_event[g] || |drain[g*GROUP_ENTRIES+:GROUP_ENTRIES];
+    assign group_req[g] = !rst_n || group_event[g] || group_append[g] ||
+                          |drain[g*GROUP_ENTRIES+:GROUP_ENTRIES];
 
     always_ff @(posedge group_clk[g]) begin
       for (int j = 0; j < GROUP_ENTRIES; j++) begin

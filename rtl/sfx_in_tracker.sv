@@ -103,10 +103,10 @@ module sfx_in_tracker
   logic             [     ENTRIES-1:0] cam_has_next;
   // next pointers and the parked flags are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [  IN_INDEX_W-1:0] cam_next            [  ENTRIES];
+  logic             [  IN_INDEX_W-1:0] cam_next            [   ENTRIES];
   logic             [     ENTRIES-1:0] parked;
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t                          cam_addr            [  ENTRIES];
+  line_addr_t                          cam_addr            [   ENTRIES];
   logic             [    IN_INDEX_W:0] free_sel;
   logic             [    IN_INDEX_W:0] search_sel;
   logic             [    IN_INDEX_W:0] fab_req_sel;
@@ -133,6 +133,7 @@ module sfx_in_tracker
   logic                                alloc_xs_busy;
   logic                                alloc_xs_released;
   tag_t                                alloc_xs_tag;
+  logic             [     ENTRIES-1:0] alloc_tail_hits;
   logic                                alloc_search_valid;
   line_addr_t                          alloc_search_addr;
 
@@ -154,9 +155,9 @@ module sfx_in_tracker
   logic             [   ACK_SLOTS-1:0] ack_cam_has_next;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [  IN_INDEX_W-1:0] ack_cam_next        [ACK_SLOTS];
+  logic             [  IN_INDEX_W-1:0] ack_cam_next        [ ACK_SLOTS];
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t                          ack_cam_addr        [ACK_SLOTS];
+  line_addr_t                          ack_cam_addr        [ ACK_SLOTS];
   logic                                ack_retire_valid;
   logic             [ ACK_INDEX_W-1:0] ack_retire_index;
   logic                                ack_retire_has_next;
@@ -188,9 +189,11 @@ module sfx_in_tracker
   logic                                fab_write_pop;
   logic                                fab_write_hold;
   logic                                link_done_valid;
+  logic                                link_done_pending;
   in_buffer_e                          link_done_buffer;
   logic             [  IN_INDEX_W-1:0] link_done_index;
   logic                                fab_done_valid;
+  logic                                fab_done_pending;
   logic             [  IN_INDEX_W-1:0] fab_done_index;
 
   // message decode
@@ -205,6 +208,8 @@ module sfx_in_tracker
   tag_t                                fab_rsp_tag;
   logic                                done_ok;
   logic             [  IN_INDEX_W-1:0] done_index;
+
+  err_event_t                          err_found           [ERR_EVENTS];
 
   // outputs of the request entries
   logic                                req_link_rsp;
@@ -291,7 +296,8 @@ module sfx_in_tracker
       .alloc_tail_index (alloc_tail_index),
       .alloc_xs_busy    (alloc_xs_busy),
       .alloc_xs_released(alloc_xs_released),
-      .alloc_xs_tag     (alloc_xs_tag)
+      .alloc_xs_tag     (alloc_xs_tag),
+      .alloc_tail_hits  (alloc_tail_hits)
   );
 
   // a selected entry is read field by field, so some bits stay unused
@@ -382,32 +388,34 @@ module sfx_in_tracker
       .ENTRIES(ENTRIES),
       .SNOOP_ENTRIES(SNOOP_ENTRIES)
   ) u_data (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .socket_usable   (socket_usable),
-      .link_dat_in     (link_dat_in),
-      .link_write_valid(link_write_valid),
-      .link_write      (link_write),
-      .link_write_ok   (link_write_ok),
-      .fab_dat_in      (fab_dat_in),
-      .fab_write_valid (fab_write_valid),
-      .fab_write       (fab_write),
-      .fab_write_ok    (fab_write_ok),
-      .fab_write_pop   (fab_write_pop),
-      .fab_write_hold  (fab_write_hold),
-      .link_job_valid  (link_job.valid),
-      .link_job_ready  (link_job.ready),
-      .link_job        (link_job.data),
-      .link_done_valid (link_done_valid),
-      .link_done_buffer(link_done_buffer),
-      .link_done_index (link_done_index),
-      .link_dat        (link_dat),
-      .fab_job_valid   (fab_job.valid),
-      .fab_job_ready   (fab_job.ready),
-      .fab_job         (fab_job.data),
-      .fab_done_valid  (fab_done_valid),
-      .fab_done_index  (fab_done_index),
-      .fab_dat_out     (fab_dat_out)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .socket_usable    (socket_usable),
+      .link_dat_in      (link_dat_in),
+      .link_write_valid (link_write_valid),
+      .link_write       (link_write),
+      .link_write_ok    (link_write_ok),
+      .fab_dat_in       (fab_dat_in),
+      .fab_write_valid  (fab_write_valid),
+      .fab_write        (fab_write),
+      .fab_write_ok     (fab_write_ok),
+      .fab_write_pop    (fab_write_pop),
+      .fab_write_hold   (fab_write_hold),
+      .link_job_valid   (link_job.valid),
+      .link_job_ready   (link_job.ready),
+      .link_job         (link_job.data),
+      .link_done_valid  (link_done_valid),
+      .link_done_pending(link_done_pending),
+      .link_done_buffer (link_done_buffer),
+      .link_done_index  (link_done_index),
+      .link_dat         (link_dat),
+      .fab_job_valid    (fab_job.valid),
+      .fab_job_ready    (fab_job.ready),
+      .fab_job          (fab_job.data),
+      .fab_done_valid   (fab_done_valid),
+      .fab_done_pending (fab_done_pending),
+      .fab_done_index   (fab_done_index),
+      .fab_dat_out      (fab_dat_out)
   );
 
   // ---------------------------------------------------------------------------
@@ -538,8 +546,19 @@ module sfx_in_tracker
       .alloc_valid        (alloc_valid),
       .alloc_not_home     (alloc_not_home),
       .alloc_addr         (alloc_msg.addr),
-      .err                (err)
+      .err                (err_found)
   );
+
+  // Error strobes leave the unit from flops, a cycle after the event.
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ERR_EVENTS; e++) begin
+      if (!rst_n) begin
+        err[e] <= '0;
+      end else begin
+        err[e] <= err_found[e];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // REQUEST ENTRIES
@@ -578,6 +597,7 @@ module sfx_in_tracker
       .alloc_xs_busy      (alloc_xs_busy),
       .alloc_xs_released  (alloc_xs_released),
       .alloc_xs_tag       (alloc_xs_tag),
+      .alloc_tail_hits    (alloc_tail_hits),
       .req_credit_return  (req_credit_return),
       .req_retire_valid   (req_retire_valid),
       .req_retire_index   (req_retire_index),
@@ -597,11 +617,13 @@ module sfx_in_tracker
       .fab_req_ready      (fab_req_out.ready),
       .fab_job_ready      (fab_job.ready),
       .fab_done_valid     (fab_done_valid),
+      .fab_done_pending   (fab_done_pending),
       .fab_done_index     (fab_done_index),
       .send_accept        (send_accept),
       .send_usable        (send_usable),
       .ack_alloc_index    (ack_alloc_index),
       .link_done_valid    (link_done_valid),
+      .link_done_pending  (link_done_pending),
       .link_done_buffer   (link_done_buffer),
       .link_done_index    (link_done_index),
       .move_valid         (move_valid),
@@ -618,6 +640,11 @@ module sfx_in_tracker
       .filter_rsp_evicting(filter.rsp_evicting),
       .filter_rsp_way     (filter.rsp_way),
       .filter_rsp_entry   (filter.rsp_entry),
+      .link_write_seen    (link_write_valid),
+      .link_rsp_seen      (link_rsp_in.valid),
+      .fab_write_head     (fab_write_valid),
+      .fab_rsp_seen       (fab_rsp_in.valid),
+      .done_valid         (self_snoop_done.valid),
       .link_write_ok      (link_write_ok),
       .link_write_snoop   (link_write_snoop),
       .link_write_tag     (link_write_tag),

@@ -93,11 +93,16 @@ bind sfx_in_fifo sfx_in_fifo_chk u_fifo_chk (
     .full (full)
 );
 
-bind sfx_in_req_entries sfx_in_req_entries_chk u_req_entries_chk (
+bind sfx_in_req_entries sfx_in_req_entries_chk #(
+    .PORTS(PORTS)
+) u_req_entries_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .entry_q  (entry_q),
     .entry_d  (entry_d),
     .touch    (touch),
-    .group_req(group_req)
+    .group_req(group_req),
+    .want     (want),
+    .pick_live(pick_live),
+    .pick_q   (pick_q)
 );
