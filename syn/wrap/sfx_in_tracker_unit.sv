@@ -2,8 +2,9 @@
 module sfx_in_tracker_unit
   import sfx_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS    = 2,
+    localparam int LINKS      = SOCKETS - 1,
+    localparam int ERR_EVENTS = 6             // one per error condition of the tracker
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -16,7 +17,7 @@ module sfx_in_tracker_unit
            sfx_filter_if.client                      filter,
            sfx_search_if.requester                   xs_search,
            sfx_search_if.requester                   ot_search,
-    output err_event_t                               err,
+    output err_event_t             [ ERR_EVENTS-1:0] err,
 
     input logic link_req_in_valid,
     input link_msg_t link_req_in_data,
@@ -191,6 +192,8 @@ module sfx_in_tracker_unit
   assign self_snoop_data_data = self_snoop_data.data;
   assign self_snoop_data.ready = self_snoop_data_ready;
 
+  err_event_t err_unit[ERR_EVENTS];
+
   // The group clocks are the unit clock here, because the clock gates sit
   // outside the unit and are timed with the bridge.
   sfx_in_tracker #(
@@ -222,7 +225,11 @@ module sfx_in_tracker_unit
       .filter(filter),
       .xs_search(xs_search),
       .ot_search(ot_search),
-      .err(err)
+      .err(err_unit)
   );
+
+  for (genvar e = 0; e < ERR_EVENTS; e++) begin : g_err
+    assign err[e] = err_unit[e];
+  end
 
 endmodule
