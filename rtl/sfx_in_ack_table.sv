@@ -45,9 +45,7 @@ module sfx_in_ack_table
 
     // COMPACK FROM THE LINK
     input  logic      ack_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  link_msg_t ack,        // socket and address only
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      ack_ok,
 
     // FILTER WRITE
@@ -201,12 +199,9 @@ module sfx_in_ack_table
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   ack_entry_t write_sel;
   ack_entry_t send_sel;
   ack_entry_t done_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
   presence_t  requester_bit;
   logic       requester_holds;
 

@@ -120,8 +120,6 @@ module sfx_in_data
   assign link_write        = link_dat_in.data;
   assign link_writes_req   = link_dat_in.valid && link_write_ok;
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   sfx_in_fifo #(
       .T    (fab_dat_t),
       .DEPTH(FAB_QUEUE_DEPTH)
@@ -136,7 +134,6 @@ module sfx_in_data
       .full     (fab_full),
       .count    ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign fab_dat_in.ready = rst_n && !fab_full;
   assign fab_write_valid = !fab_empty;
@@ -278,8 +275,6 @@ module sfx_in_data
   assign link_done_buffer  = link_offer.buffer;
   assign link_done_index   = link_offer.index;
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   sfx_in_fifo #(
       .T    (link_out_t),
       .DEPTH(OUT_DEPTH)
@@ -294,7 +289,6 @@ module sfx_in_data
       .full     (),
       .count    (link_out_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // FABRIC SEND ENGINE
@@ -377,8 +371,6 @@ module sfx_in_data
     end
   end
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   sfx_in_fifo #(
       .T    (fab_out_t),
       .DEPTH(OUT_DEPTH)
@@ -393,7 +385,6 @@ module sfx_in_data
       .full     (),
       .count    (fab_out_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign fab_dat_out.valid = !fab_out_empty;
   assign fab_dat_out.data  = fab_head_out.beat;

@@ -4,25 +4,21 @@ module sfx_in_decode
   import sfx_in_pkg::*;
 #(
     parameter  int ENTRIES    = IN_ENTRIES,
-    localparam int ERR_EVENTS = 6           // one per error condition
+    localparam int ERR_EVENTS = 6            // one per error condition
 ) (
     input logic       isolated,
     input req_entry_t entry_q [ENTRIES],
 
     // LINK DATA
     input  logic      link_write_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  link_dat_t link_write,        // header only
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      link_write_ok,
     output logic      link_write_snoop,  // self-snoop data, not writeback data
     output tag_t      link_write_tag,
 
     // FABRIC DATA
     input  logic     fab_write_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fab_dat_t fab_write,            // header only
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     fab_write_pop,
     input  logic     rsnp_data_ok,
     output logic     fab_write_mine,
@@ -56,12 +52,9 @@ module sfx_in_decode
     output err_event_t err           [ERR_EVENTS]
 );
 
-  // selected entries are read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t link_write_entry;
   req_entry_t fab_write_entry;
   req_entry_t fab_rsp_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // a smaller build has no entry behind the upper tag indexes
   function automatic logic in_range(logic [IN_INDEX_W-1:0] index);

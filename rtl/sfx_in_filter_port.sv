@@ -42,10 +42,7 @@ module sfx_in_filter_port
   logic             filter_stall_ack_q;
   logic             filter_stall_write_q;
   logic             port_stall;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t       filter_entry_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
   filter_entry_t    write_value;
   in_filter_write_t ack_write_request;
 
@@ -133,10 +130,7 @@ module sfx_in_filter_port
   // ---------------------------------------------------------------------------
   logic       move_to_ack;
   logic       move_taken;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t move_entry_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign move_req_index = move_sel[IN_INDEX_W-1:0];
   assign move_entry_sel = entry_q[move_req_index];

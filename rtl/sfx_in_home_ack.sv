@@ -9,9 +9,7 @@ module sfx_in_home_ack
     // UNMATCHED HOME DATA
     input  logic     candidate,  // head matches no entry, popped or not
     input  logic     unmatched,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fab_dat_t data,       // header only
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     data_hold,  // keep the head until the queue has room
 
     // COMPACK TABLE
@@ -45,8 +43,6 @@ module sfx_in_home_ack
   assign sink_push = unmatched && sink_want;
   assign data_hold = candidate && sink_want && sink_full;
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   sfx_in_fifo #(
       .T    (sink_t),
       .DEPTH(SINK_DEPTH)
@@ -61,7 +57,6 @@ module sfx_in_home_ack
       .full     (sink_full),
       .count    ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // a stalled table CompAck keeps the port ahead of a later sink entry
   always_ff @(posedge clk) begin

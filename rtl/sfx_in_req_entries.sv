@@ -32,9 +32,7 @@ module sfx_in_req_entries
     // ALLOCATION
     input logic alloc_valid,
     input logic [IN_INDEX_W-1:0] alloc_index,
-    /* verilator lint_off UNUSEDSIGNAL */
     input link_msg_t alloc_msg,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic alloc_not_home,
     input logic alloc_park,
     input logic alloc_tail_is_ack,
@@ -92,9 +90,7 @@ module sfx_in_req_entries
     input logic                             filter_rsp_hit,
     input logic                             filter_rsp_evicting,
     input logic          [FILTER_WAY_W-1:0] filter_rsp_way,
-    /* verilator lint_off UNUSEDSIGNAL */
     input filter_entry_t                    filter_rsp_entry,     // holders and owner only
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // INBOUND MESSAGES
     input logic link_write_seen,  // arrivals, matched or not
@@ -104,36 +100,20 @@ module sfx_in_req_entries
     input logic done_valid,
     input logic link_write_ok,
     input logic link_write_snoop,
-    /* verilator lint_off UNUSEDSIGNAL */
     input tag_t link_write_tag,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input link_dat_t link_write,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic link_cancel_ok,
-    /* verilator lint_off UNUSEDSIGNAL */
     input tag_t link_rsp_tag,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic fab_write_mine,
     input logic fab_write_pop,
-    /* verilator lint_off UNUSEDSIGNAL */
     input tag_t fab_write_tag,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input fab_dat_t fab_write,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic fab_rsp_mine,
-    /* verilator lint_off UNUSEDSIGNAL */
     input tag_t fab_rsp_tag,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input fab_rsp_t fab_rsp,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic done_ok,
     input logic [IN_INDEX_W-1:0] done_index,
-    /* verilator lint_off UNUSEDSIGNAL */
     input self_snoop_done_t done_data,  // decoded by the tracker, some fields unused
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic snoop_report_push,
     output self_snoop_data_t snoop_report
 );
@@ -358,10 +338,7 @@ module sfx_in_req_entries
   // REQUEST ENTRY UPDATE
   // ---------------------------------------------------------------------------
   logic       [ENTRIES-1:0] wake_vec;
-  // a selected entry is read field by field
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t               done_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   req_entry_t               entry_d    [ENTRIES];
   logic       [ENTRIES-1:0] touch;
 

@@ -17,12 +17,10 @@ module sfx_in_rsnp
 
     // COMBINED ANSWERS, ALREADY DECODED TO THIS POOL
     input  logic     answer_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fab_rsp_t answer,        // op and tag only
     output logic     answer_ok,
     input  logic     data_valid,    // head of the fabric data queue
     input  fab_dat_t data,          // header only, the buffer takes the data
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     data_ok,
     input  logic     data_pop,
 

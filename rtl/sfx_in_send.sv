@@ -38,10 +38,7 @@ module sfx_in_send
   // ---------------------------------------------------------------------------
   // FABRIC REQUESTS
   // ---------------------------------------------------------------------------
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t fab_req_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   assign fab_req_entry = entry_q[fab_req_sel[IN_INDEX_W-1:0]];
 
   always_comb begin
@@ -58,10 +55,7 @@ module sfx_in_send
   // LINK RESPONSES
   // ---------------------------------------------------------------------------
   logic       rsnp_link_priority_q;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t link_rsp_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   link_msg_t  req_link_msg;
 
   assign link_rsp_entry = entry_q[link_rsp_sel[IN_INDEX_W-1:0]];
@@ -100,10 +94,7 @@ module sfx_in_send
   // ---------------------------------------------------------------------------
   logic       rsnp_job_priority_q;
   logic       req_link_job;
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t send_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign send_entry = entry_q[send_sel[IN_INDEX_W-1:0]];
   assign send_usable = socket_usable[send_entry.socket];
@@ -142,10 +133,7 @@ module sfx_in_send
   // ---------------------------------------------------------------------------
   // FABRIC DATA JOBS
   // ---------------------------------------------------------------------------
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t fab_job_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign fab_job_entry = entry_q[fab_job_sel[IN_INDEX_W-1:0]];
 

@@ -101,11 +101,8 @@ module sfx_in_tracker
   // ---------------------------------------------------------------------------
   logic             [     ENTRIES-1:0] cam_valid;
   logic             [     ENTRIES-1:0] cam_has_next;
-  // next pointers and the parked flags are read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic             [  IN_INDEX_W-1:0] cam_next            [   ENTRIES];
   logic             [     ENTRIES-1:0] parked;
-  /* verilator lint_on UNUSEDSIGNAL */
   line_addr_t                          cam_addr            [   ENTRIES];
   logic             [    IN_INDEX_W:0] free_sel;
   logic             [    IN_INDEX_W:0] search_sel;
@@ -153,10 +150,7 @@ module sfx_in_tracker
   logic                                ack_alloc_link_ok;
   logic             [   ACK_SLOTS-1:0] ack_cam_valid;
   logic             [   ACK_SLOTS-1:0] ack_cam_has_next;
-  // read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic             [  IN_INDEX_W-1:0] ack_cam_next        [ ACK_SLOTS];
-  /* verilator lint_on UNUSEDSIGNAL */
   line_addr_t                          ack_cam_addr        [ ACK_SLOTS];
   logic                                ack_retire_valid;
   logic             [ ACK_INDEX_W-1:0] ack_retire_index;
@@ -300,10 +294,7 @@ module sfx_in_tracker
       .alloc_tail_hits  (alloc_tail_hits)
   );
 
-  // a selected entry is read field by field, so some bits stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   req_entry_t send_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   assign send_entry = entry_q[send_sel[IN_INDEX_W-1:0]];
 
   sfx_in_ack_table #(
@@ -669,13 +660,8 @@ module sfx_in_tracker
   // SELF-SNOOP DATA REPORTS
   // ---------------------------------------------------------------------------
   logic report_empty;
-  // read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic report_full;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   sfx_in_fifo #(
       .T    (self_snoop_data_t),
       .DEPTH(REPORT_DEPTH)
@@ -690,7 +676,6 @@ module sfx_in_tracker
       .full     (report_full),
       .count    ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign self_snoop_data.valid = !report_empty;
 

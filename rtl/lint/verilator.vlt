@@ -49,3 +49,44 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'snp_taken'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'snp_socket'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'req_credit_return'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_power_mgr.sv" -match "*'snp_credit_return'*"
+
+// INBOUND TRACKER
+// Request entries, messages and filter answers are passed between the units
+// as whole packed structs, and each unit reads only the fields it needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_req_entries.sv" -match "*'alloc_msg'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_req_entries.sv" -match "*'filter_rsp_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_req_entries.sv" -match "*'link_write'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_req_entries.sv" -match "*'fab_write'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_req_entries.sv" -match "*'fab_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_req_entries.sv" -match "*'done_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_req_entries.sv" -match "*'done_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'link_write'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'fab_write'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'link_write_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'fab_write_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'fab_rsp_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_send.sv" -match "*'fab_req_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_send.sv" -match "*'link_rsp_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_send.sv" -match "*'send_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_send.sv" -match "*'fab_job_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_filter_port.sv" -match "*'filter_entry_sel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_filter_port.sv" -match "*'move_entry_sel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_ack_table.sv" -match "*'ack'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_ack_table.sv" -match "*'write_sel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_ack_table.sv" -match "*'send_sel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_ack_table.sv" -match "*'done_sel'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_rsnp.sv" -match "*'answer'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_rsnp.sv" -match "*'data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_home_ack.sv" -match "*'data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_tracker.sv" -match "*'send_entry'*"
+// Wake list pointers, parked flags and the report queue's full flag are read
+// only by the bound checker sfx_in_tracker_chk.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_tracker.sv" -match "*'cam_next'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_tracker.sv" -match "*'parked'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_tracker.sv" -match "*'ack_cam_next'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_tracker.sv" -match "*'report_full'*"
+// Status outputs of the inbound FIFOs that their users do not need stay open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sfx_in_data.sv" -match "*'count'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sfx_in_data.sv" -match "*'full'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sfx_in_home_ack.sv" -match "*'count'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/sfx_in_tracker.sv" -match "*'count'*"
