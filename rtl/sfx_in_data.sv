@@ -6,8 +6,9 @@ module sfx_in_data
     parameter int ENTRIES = IN_ENTRIES,
     parameter int SNOOP_ENTRIES = RSNP_ENTRIES
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [MAX_SOCKETS-1:0] socket_usable,
 
     // WRITES
            sfx_stream_if.dst link_dat_in,
@@ -26,6 +27,7 @@ module sfx_in_data
     output logic                              link_job_ready,
     input  in_link_job_t                      link_job,
     output logic                              link_done_valid,
+    output logic                              link_done_pending,
     output in_buffer_e                        link_done_buffer,
     output logic             [IN_INDEX_W-1:0] link_done_index,
            sfx_stream_if.src                  link_dat,
@@ -35,6 +37,7 @@ module sfx_in_data
     output logic                              fab_job_ready,
     input  in_fab_job_t                       fab_job,
     output logic                              fab_done_valid,
+    output logic                              fab_done_pending,
     output logic             [IN_INDEX_W-1:0] fab_done_index,
            sfx_stream_if.src                  fab_dat_out
 );
@@ -117,8 +120,6 @@ module sfx_in_data
   assign link_write        = link_dat_in.data;
   assign link_writes_req   = link_dat_in.valid && link_write_ok;
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   sfx_in_fifo #(
       .T    (fab_dat_t),
       .DEPTH(FAB_QUEUE_DEPTH)
@@ -133,7 +134,6 @@ module sfx_in_data
       .full     (fab_full),
       .count    ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign fab_dat_in.ready = rst_n && !fab_full;
   assign fab_write_valid = !fab_empty;
@@ -198,16 +198,19 @@ module sfx_in_data
   logic                           link_beat_q;  // next beat to read
   logic                           link_inflight_q;
   link_out_t                      link_inflight_entry_q;
-  logic                           link_push;
+  logic                           link_push;  // offered flit kept for a later cycle
   link_out_t                      link_push_entry;
   link_out_t                      link_head;
   logic                           link_out_empty;
   logic         [OUT_COUNT_W-1:0] link_out_count;
   logic                           link_room;
+  in_link_job_t                   link_cur;  // job of this cycle's read
 
+  // An idle engine reads the first beat of a job in the cycle it takes it.
+  assign link_cur = link_busy_q ? link_job_q : link_job;
   assign link_room = (link_out_count + OUT_COUNT_W'(link_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH);
-  assign link_wants_read = link_busy_q && link_room;
-  assign link_wants_req = link_wants_read && link_job_q.buffer == BUF_REQ;
+  assign link_wants_read = (link_busy_q || link_job_valid) && link_room;
+  assign link_wants_req = link_wants_read && link_cur.buffer == BUF_REQ;
   assign link_job_ready = rst_n && (!link_busy_q || (link_read && link_beat_q));
 
   always_ff @(posedge clk) begin
@@ -233,14 +236,14 @@ module sfx_in_data
       link_job_q <= link_job;
     end
     if (link_read) begin
-      link_inflight_entry_q.flit.socket <= link_job_q.socket;
-      link_inflight_entry_q.flit.tag    <= link_job_q.tag;
+      link_inflight_entry_q.flit.socket <= link_cur.socket;
+      link_inflight_entry_q.flit.tag    <= link_cur.tag;
       link_inflight_entry_q.flit.beat   <= link_beat_q;
-      link_inflight_entry_q.flit.meta   <= link_job_q.meta;
+      link_inflight_entry_q.flit.meta   <= link_cur.meta;
       link_inflight_entry_q.flit.data   <= '0;
       link_inflight_entry_q.last        <= link_beat_q;
-      link_inflight_entry_q.buffer      <= link_job_q.buffer;
-      link_inflight_entry_q.index       <= link_job_q.index;
+      link_inflight_entry_q.buffer      <= link_cur.buffer;
+      link_inflight_entry_q.index       <= link_cur.index;
     end
   end
 
@@ -249,10 +252,29 @@ module sfx_in_data
     link_push_entry.flit.data = (link_inflight_entry_q.buffer == BUF_REQ) ? req_rdata : snp_rdata;
   end
 
-  assign link_push = link_inflight_q;
+  // A flit read while the queue is empty is offered at once and enters the
+  // queue only if the link does not take it.
+  //
+  // A flit for a socket whose link has failed is dropped when it is offered.
+  // The link's own queue may be full and never drain, and the flit would
+  // otherwise hold every later job and its entry forever.
+  logic      link_offer_valid;
+  link_out_t link_offer;
+  logic      link_offer_dead;
+  logic      link_offer_leave;
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
+  assign link_offer_valid  = !link_out_empty || link_inflight_q;
+  assign link_offer        = link_out_empty ? link_push_entry : link_head;
+  assign link_offer_dead   = link_offer_valid && !socket_usable[link_offer.flit.socket];
+  assign link_offer_leave  = (link_dat.valid && link_dat.ready) || link_offer_dead;
+  assign link_push         = link_inflight_q && !(link_out_empty && link_offer_leave);
+  assign link_dat.valid    = link_offer_valid && socket_usable[link_offer.flit.socket];
+  assign link_dat.data     = link_offer.flit;
+  assign link_done_valid   = link_offer_leave && link_offer.last;
+  assign link_done_pending = link_offer_valid && link_offer.last;
+  assign link_done_buffer  = link_offer.buffer;
+  assign link_done_index   = link_offer.index;
+
   sfx_in_fifo #(
       .T    (link_out_t),
       .DEPTH(OUT_DEPTH)
@@ -261,19 +283,12 @@ module sfx_in_data
       .rst_n    (rst_n),
       .push     (link_push),
       .push_data(link_push_entry),
-      .pop      (link_dat.valid && link_dat.ready),
+      .pop      (!link_out_empty && link_offer_leave),
       .head     (link_head),
       .empty    (link_out_empty),
       .full     (),
       .count    (link_out_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign link_dat.valid   = !link_out_empty;
-  assign link_dat.data    = link_head.flit;
-  assign link_done_valid  = link_dat.valid && link_dat.ready && link_head.last;
-  assign link_done_buffer = link_head.buffer;
-  assign link_done_index  = link_head.index;
 
   // ---------------------------------------------------------------------------
   // FABRIC SEND ENGINE
@@ -356,8 +371,6 @@ module sfx_in_data
     end
   end
 
-  // queue status outputs that are not needed here stay open
-  /* verilator lint_off PINCONNECTEMPTY */
   sfx_in_fifo #(
       .T    (fab_out_t),
       .DEPTH(OUT_DEPTH)
@@ -372,11 +385,11 @@ module sfx_in_data
       .full     (),
       .count    (fab_out_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign fab_dat_out.valid = !fab_out_empty;
   assign fab_dat_out.data  = fab_head_out.beat;
   assign fab_done_valid    = fab_dat_out.valid && fab_dat_out.ready && fab_head_out.last;
+  assign fab_done_pending  = !fab_out_empty && fab_head_out.last;
   assign fab_done_index    = fab_head_out.index;
 
   // ---------------------------------------------------------------------------
@@ -387,16 +400,16 @@ module sfx_in_data
     req_raddr = '0;
     snp_ren   = 1'b0;
     snp_raddr = '0;
-    if (link_read && link_job_q.buffer == BUF_REQ) begin
+    if (link_read && link_cur.buffer == BUF_REQ) begin
       req_ren   = 1'b1;
-      req_raddr = {link_job_q.index, link_beat_q};
+      req_raddr = {link_cur.index, link_beat_q};
     end else if (fab_read) begin
       req_ren   = 1'b1;
       req_raddr = {fab_job_q.index, fab_beat_q};
     end
-    if (link_read && link_job_q.buffer == BUF_SNP) begin
+    if (link_read && link_cur.buffer == BUF_SNP) begin
       snp_ren   = 1'b1;
-      snp_raddr = SNP_ROW_W'({link_job_q.index[RSNP_INDEX_W-1:0], link_beat_q});
+      snp_raddr = SNP_ROW_W'({link_cur.index[RSNP_INDEX_W-1:0], link_beat_q});
     end
   end
 
