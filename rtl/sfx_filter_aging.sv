@@ -15,7 +15,7 @@ module sfx_filter_aging
     input logic [SET_W-1:0] s2_set,
 
     // ARRAY USE
-    input  logic             acc_valid,
+    input  logic             array_busy,  // a client read holds the RAM
     input  logic             acc_write,
     input  logic [SET_W-1:0] acc_set,
     input  logic             queue_busy,  // the write queue holds an entry
@@ -34,14 +34,14 @@ module sfx_filter_aging
   // When a reservation finds every unpinned way valid with nru set, the set
   // is queued here. It is read in an idle cycle and written back two cycles
   // later with nru cleared in its unpinned valid ways, if that cycle is idle
-  // too and the write queue is empty. A write to the set in between abandons
-  // the write-back and the read is retried. One set is held and further
-  // requests are dropped meanwhile.
+  // too and the write queue is empty. A write to the set accepted in between
+  // abandons the write-back and the read is retried. One set is held and
+  // further requests are dropped meanwhile.
   age_state_e age_state_q;
   logic       age_abandon_q;
 
-  assign age_read  = age_state_q == AGE_PENDING && ready && !acc_valid && !queue_busy;
-  assign age_write = age_state_q == AGE_READ2 && !acc_valid && !queue_busy && !age_abandon_q;
+  assign age_read  = age_state_q == AGE_PENDING && ready && !array_busy && !queue_busy;
+  assign age_write = age_state_q == AGE_READ2 && !array_busy && !queue_busy && !age_abandon_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

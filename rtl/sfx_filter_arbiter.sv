@@ -39,7 +39,6 @@ module sfx_filter_arbiter
     input logic [FILTER_WAYS-1:0] way_awake,
 
     // ACCEPTED ACCESS
-    output logic                             acc_busy,   // a client holds the array, granted or not
     output filter_op_e                       acc_op,
     output line_addr_t                       acc_addr,
     output logic          [FILTER_WAY_W-1:0] acc_way,
@@ -61,6 +60,7 @@ module sfx_filter_arbiter
   logic pick_xs;
   logic pick_it;
   logic acc_valid;
+  logic acc_busy;  // a client holds the array, granted or not
   logic xs_blocked;
   logic it_blocked;
   logic grant_xs;

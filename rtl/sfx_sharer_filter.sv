@@ -126,7 +126,6 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // ARBITRATION
   // ---------------------------------------------------------------------------
-  logic                             acc_busy;
   filter_op_e                       acc_op;
   line_addr_t                       acc_addr;
   logic          [       SET_W-1:0] acc_set;
@@ -171,7 +170,6 @@ module sfx_sharer_filter
       .it_move_ready (it.move_ready),
       .way_pinned    (way_pinned),
       .way_awake     (way_awake),
-      .acc_busy      (acc_busy),
       .acc_op        (acc_op),
       .acc_addr      (acc_addr),
       .acc_way       (acc_way),
@@ -189,13 +187,43 @@ module sfx_sharer_filter
   assign acc_tag = acc_addr[LINE_W-1:SET_W];
 
   // ---------------------------------------------------------------------------
+  // ISSUE STAGE
+  // ---------------------------------------------------------------------------
+  // An accepted read reaches the RAM one cycle later, so the RAM controls and
+  // the choice between a read and a queue drain come from flops. The select
+  // stage takes the RAM data directly, which keeps the answer 3 cycles after
+  // acceptance.
+  logic                    issue_read_q;
+  access_e                 issue_kind_q;
+  logic [       SET_W-1:0] issue_set_q;
+  logic [  LINE_TAG_W-1:0] issue_tag_q;
+  logic [       PIN_W-1:0] issue_pin_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_read_q <= 1'b0;
+    end else begin
+      issue_read_q <= acc_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_read) begin
+      issue_kind_q <= (acc_op == FOP_LOOKUP) ? ACC_LOOKUP : ACC_CHECK;
+      issue_set_q  <= acc_set;
+      issue_tag_q  <= acc_tag;
+      issue_pin_q  <= acc_pin;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // WRITE CHECK AND WRITE QUEUE
   // ---------------------------------------------------------------------------
   // An accepted write is checked against its pin in the next cycle, from flops,
-  // and then queued. This keeps the 112-slot pin read off the path from the
-  // client ports to the RAM. The queue drains into the RAM in cycles without a
-  // read, and every write acceptance is such a cycle, so two entries never
-  // overflow. Reads take queued data in their read stage.
+  // and then queued. This keeps the pin read off the path from the client
+  // ports to the RAM. The queue drains into the RAM in cycles without a read,
+  // and the cycle after a write acceptance is one, so two entries never
+  // overflow. Reads take queued data in their select stage.
   logic check_valid_q;
   logic [SET_W-1:0] check_set_q;
   logic [LINE_TAG_W-1:0] check_tag_q;
@@ -281,9 +309,6 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   logic                move_to_busy;
   logic                move_ok;
-  logic                s1_valid;
-  access_e             s1_kind;
-  logic    [PIN_W-1:0] s1_pin;
   logic                s2_valid;
   access_e             s2_kind;
   logic    [PIN_W-1:0] s2_pin;
@@ -296,7 +321,7 @@ module sfx_sharer_filter
   // over a valid line may not be dropped, because the displaced line's tag
   // would become live again in that way while the line may be pinned elsewhere.
   assign move_to_busy = (read_valid[RP_TO] && !(write_go && check_pin_q == move_to)) ||
-      (s1_valid && s1_kind != ACC_AGE && s1_pin == move_to) ||
+      (issue_read_q && issue_pin_q == move_to) ||
       (s2_valid && s2_kind != ACC_AGE && s2_pin == move_to);
   assign move_ok = read_valid[RP_FROM] &&
       ((move_to == PIN_RELEASE && !from_stale) ||
@@ -309,12 +334,14 @@ module sfx_sharer_filter
   logic                   age_write;
   logic [      SET_W-1:0] age_set_q;
   logic                   age_request;
-  logic [FILTER_WAYS-1:0] age_mask;
+  logic [FILTER_WAYS-1:0] sel_age_mask;
+  logic [FILTER_WAYS-1:0] age_mask;  // unpinned valid ways at the aging read
+  set_entry_t             age_entry_q [FILTER_WAYS];
   logic                   commit;
   logic [      SET_W-1:0] s2_set;
 
   // RAM priority: client read, queue drain, aging write-back, aging read
-  assign drain = ready_q && queue_valid_q[0] && !acc_read;
+  assign drain = ready_q && queue_valid_q[0] && !issue_read_q;
 
   sfx_filter_aging #(
       .SETS(SETS)
@@ -325,7 +352,7 @@ module sfx_sharer_filter
       .commit     (commit),
       .age_request(age_request),
       .s2_set     (s2_set),
-      .acc_valid  (acc_busy),
+      .array_busy (issue_read_q),
       .acc_write  (acc_write),
       .acc_set    (acc_set),
       .queue_busy (queue_valid_q[0]),
@@ -338,12 +365,13 @@ module sfx_sharer_filter
   // ARRAY
   // ---------------------------------------------------------------------------
   // Same-set accesses never stall. A write is in the write queue from the end
-  // of the cycle after its acceptance, which is before the read stage of any
-  // later access, so the read stage takes queued entries over RAM data. A
-  // lookup probes the pin table in its read stage, which misses only the pin
+  // of the cycle after its acceptance, which is before the select stage of any
+  // later access, so the select stage takes queued entries over RAM data. A
+  // lookup probes the pin table in its RAM cycle, which misses only the pin
   // taken by the access one cycle ahead, and that pin is forwarded into the
   // select stage.
   logic                         array_read;
+  logic       [      SET_W-1:0] array_set;
   logic       [      SET_W-1:0] ram_addr;
   logic       [FILTER_WAYS-1:0] ram_en;
   logic       [FILTER_WAYS-1:0] ram_we;
@@ -351,7 +379,8 @@ module sfx_sharer_filter
   set_entry_t                   ram_rdata  [FILTER_WAYS];
   set_entry_t                   s2_entry   [FILTER_WAYS];
 
-  assign array_read = acc_read || age_read;
+  assign array_read = issue_read_q || age_read;
+  assign array_set  = issue_read_q ? issue_set_q : age_set_q;
   assign readable   = way_awake & ~way_entering;
 
   always_comb begin
@@ -359,15 +388,12 @@ module sfx_sharer_filter
       ram_addr = sweep_q;
     end else if (drain) begin
       ram_addr = queue_set_q[0];
-    end else if (age_write) begin
-      ram_addr = s2_set;
-    end else if (age_read) begin
-      ram_addr = age_set_q;
     end else begin
-      ram_addr = acc_set;
+      ram_addr = array_set;
     end
   end
 
+  // A write-back waits for an empty queue, so the queue head picks the data.
   always_comb begin
     for (int w = 0; w < FILTER_WAYS; w++) begin
       ram_en[w] = sweeping || (array_read && readable[w]) ||
@@ -375,10 +401,10 @@ module sfx_sharer_filter
       ram_we[w] = sweeping || drain || age_write;
       if (sweeping) begin
         ram_wdata[w] = '0;
-      end else if (drain) begin
+      end else if (queue_valid_q[0]) begin
         ram_wdata[w] = queue_entry_q[0];
       end else begin
-        ram_wdata[w]     = s2_entry[w];
+        ram_wdata[w]     = age_entry_q[w];
         ram_wdata[w].nru = 1'b0;
       end
     end
@@ -399,52 +425,10 @@ module sfx_sharer_filter
   end
 
   // ---------------------------------------------------------------------------
-  // READ STAGE: TAG COMPARE AND PIN PROBE
-  // ---------------------------------------------------------------------------
-  logic [SET_W-1:0] s1_set;
-  logic [LINE_TAG_W-1:0] s1_tag;
-  logic [FILTER_WAYS-1:0] s1_readable;
-  logic [FILTER_WAYS-1:0] s1_match;
-  logic [FILTER_WAYS-1:0] s1_live;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else begin
-      s1_valid <= array_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (array_read) begin
-      s1_kind     <= acc_read ? ((acc_op == FOP_LOOKUP) ? ACC_LOOKUP : ACC_CHECK) : ACC_AGE;
-      s1_set      <= acc_read ? acc_set : age_set_q;
-      s1_tag      <= acc_tag;
-      s1_pin      <= acc_pin;
-      s1_readable <= readable;
-    end
-  end
-
-  // queued writes not yet in the RAM, the younger entry last
-  set_entry_t read_entry[FILTER_WAYS];
-
-  always_comb begin
-    for (int w = 0; w < FILTER_WAYS; w++) begin
-      read_entry[w] = ram_rdata[w];
-      for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        if (queue_valid_q[q] && queue_set_q[q] == s1_set && queue_way_q[q] == FILTER_WAY_W'(w)) begin
-          read_entry[w] = queue_entry_q[q];
-        end
-      end
-      s1_match[w] = read_entry[w].tag == s1_tag;
-      s1_live[w]  = s1_readable[w] && read_entry[w].valid;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // SELECT STAGE
   // ---------------------------------------------------------------------------
   logic [ LINE_TAG_W-1:0] s2_tag;
+  logic [FILTER_WAYS-1:0] s2_readable;
   logic [FILTER_WAYS-1:0] s2_match;
   logic [FILTER_WAYS-1:0] s2_live;
   logic [FILTER_WAYS-1:0] s2_nru;
@@ -455,24 +439,34 @@ module sfx_sharer_filter
     if (!rst_n) begin
       s2_valid <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
+      s2_valid <= array_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_kind   <= s1_kind;
-      s2_set    <= s1_set;
-      s2_tag    <= s1_tag;
-      s2_pin    <= s1_pin;
-      s2_match  <= s1_match;
-      s2_live   <= s1_live;
-      s2_pinned <= probe_pinned;
-      s2_stale  <= probe_stale;
-      for (int w = 0; w < FILTER_WAYS; w++) begin
-        s2_entry[w] <= read_entry[w];
-        s2_nru[w]   <= read_entry[w].nru;
+    if (array_read) begin
+      s2_kind     <= issue_read_q ? issue_kind_q : ACC_AGE;
+      s2_set      <= array_set;
+      s2_tag      <= issue_tag_q;
+      s2_pin      <= issue_pin_q;
+      s2_readable <= readable;
+      s2_pinned   <= probe_pinned;
+      s2_stale    <= probe_stale;
+    end
+  end
+
+  // queued writes not yet in the RAM, the younger entry last
+  always_comb begin
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      s2_entry[w] = ram_rdata[w];
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        if (queue_valid_q[q] && queue_set_q[q] == s2_set && queue_way_q[q] == FILTER_WAY_W'(w)) begin
+          s2_entry[w] = queue_entry_q[q];
+        end
       end
+      s2_match[w] = s2_entry[w].tag == s2_tag;
+      s2_live[w]  = s2_readable[w] && s2_entry[w].valid;
+      s2_nru[w]   = s2_entry[w].nru;
     end
   end
 
@@ -513,8 +507,18 @@ module sfx_sharer_filter
       .way            (sel_way),
       .victim_live    (sel_victim_live),
       .age_request    (age_request),
-      .age_mask       (age_mask)
+      .age_mask       (sel_age_mask)
   );
+
+  // the aging write-back two cycles after its read
+  always_ff @(posedge clk) begin
+    if (s2_valid && s2_kind == ACC_AGE) begin
+      age_mask <= sel_age_mask;
+      for (int w = 0; w < FILTER_WAYS; w++) begin
+        age_entry_q[w] <= s2_entry[w];
+      end
+    end
+  end
 
   logic s2_client;
   logic s2_busy;
@@ -536,7 +540,7 @@ module sfx_sharer_filter
   ) u_pin_table (
       .clk            (clk),
       .rst_n          (rst_n),
-      .probe_set      (s1_set),
+      .probe_set      (array_set),
       .probe_pinned   (probe_pinned),
       .probe_stale    (probe_stale),
       .read_pin       (read_pin),

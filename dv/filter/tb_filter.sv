@@ -618,6 +618,12 @@ module tb_filter;
           fail("ready without a request");
         if (!ready && (xs.req_ready || it.req_ready || xs.move_ready || it.move_ready))
           fail("request accepted before ready");
+        // a lookup accepted in the cycle of a write-back reads the RAM after it
+        if (u_dut.age_write) begin
+          filter_entry_t data[FILTER_WAYS];
+          for (int w = 0; w < FILTER_WAYS; w++) data[w] = u_dut.ram_wdata[w];
+          m_aging(int'(u_dut.ram_addr), u_dut.age_mask, data);
+        end
         for (int p = 0; p < PORTS; p++) begin
           if (acc[p] && cur[p].op == FOP_MOVE) begin
             note_accept(p, cur[p], m_move(cur[p]));
@@ -656,11 +662,6 @@ module tb_filter;
           port_q[PORT_XS].push_back(age_hook_req);
           age_hook_armed = 1'b0;
           age_hook_check = cycle + 2;
-        end
-        if (u_dut.age_write) begin
-          filter_entry_t data[FILTER_WAYS];
-          for (int w = 0; w < FILTER_WAYS; w++) data[w] = u_dut.ram_wdata[w];
-          m_aging(int'(u_dut.ram_addr), u_dut.age_mask, data);
         end
       end
     end
