@@ -44,6 +44,7 @@ module sfx_filter_arbiter
     output logic          [FILTER_WAY_W-1:0] acc_way,
     output logic          [       PIN_W-1:0] acc_pin,
     output filter_entry_t                    acc_entry,
+    output logic                             acc_from_xs,
     output logic                             acc_read,
     output logic                             acc_write,
 
@@ -124,6 +125,7 @@ module sfx_filter_arbiter
     acc_entry.nru = 1'b1;
   end
 
+  assign acc_from_xs = pick_xs;
   assign acc_busy  = ready && (pick_xs || pick_it);
   assign acc_read  = acc_busy && acc_op != FOP_WRITE;
   assign acc_write = acc_valid && acc_op == FOP_WRITE;

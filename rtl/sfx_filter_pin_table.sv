@@ -19,7 +19,12 @@ module sfx_filter_pin_table
     input  logic [PIN_W-1:0] read_pin  [READ_PORTS],
     output logic             read_valid[READ_PORTS],
 
-    // SLOT READ OF A CHECKED WRITE
+    // RECORD READ FOR THE WRITE ACCEPTED IN THIS CYCLE
+    input logic             next_check_read,
+    input logic             next_check_first,    // the write comes from the first pin below
+    input logic [PIN_W-1:0] next_check_pin  [2],
+
+    // SLOT READ OF A CHECKED WRITE, ONE CYCLE LATER
     input  logic [       PIN_W-1:0] check_pin,
     output logic [       SET_W-1:0] check_set,
     output logic [FILTER_WAY_W-1:0] check_way,
@@ -43,7 +48,7 @@ module sfx_filter_pin_table
     input logic                    update_valid,
     input logic [       SET_W-1:0] update_set,
     input logic [FILTER_WAY_W-1:0] update_way,
-    input logic                    update_occupied,  // entry written valid
+    input logic                    update_occupied, // entry written valid
 
     // MOVE, OR DROP WHEN move_drop IS SET
     input  logic             move_valid,
@@ -55,15 +60,30 @@ module sfx_filter_pin_table
     output logic [FILTER_WAYS-1:0] way_pinned  // in any set
 );
 
+  localparam int RECORDS = 2 ** PIN_W;
+
+  typedef struct packed {
+    logic [SET_W-1:0]        set;
+    logic [FILTER_WAY_W-1:0] way;
+    logic [LINE_TAG_W-1:0]   tag;
+  } record_t;
+
+  localparam int RECORD_W = $bits(record_t);
+
   // ---------------------------------------------------------------------------
   // SLOTS
   // ---------------------------------------------------------------------------
+  // Set, way and tag of a pin are kept in a record RAM, and each slot points
+  // at its own record. A move swaps the two slots' pointers instead of copying
+  // the record, so the RAM needs one read port for the write check and one
+  // write port for the commit. The pointers stay a permutation of the records.
+  // The set and way are also held in flops for the set probe.
   logic [PIN_SLOTS-1:0] slot_valid;
   logic [SET_W-1:0] slot_set[PIN_SLOTS];
   logic [FILTER_WAY_W-1:0] slot_way[PIN_SLOTS];
-  logic [LINE_TAG_W-1:0] slot_tag[PIN_SLOTS];
   logic [PIN_SLOTS-1:0] slot_occupied;  // way held a valid entry when pinned
   logic [PIN_SLOTS-1:0] slot_stale;  // reserved over a valid line, RAM tag is that line's
+  logic [PIN_W-1:0] slot_record[PIN_SLOTS];
 
   // ---------------------------------------------------------------------------
   // EVENT DECODE
@@ -74,18 +94,30 @@ module sfx_filter_pin_table
     return PIN_SLOTS'(valid) << pin;
   endfunction
 
+  function automatic logic [PIN_W-1:0] record_of(logic [PIN_SLOTS-1:0] select,
+                                                 logic [PIN_W-1:0] records[PIN_SLOTS]);
+    logic [PIN_W-1:0] result;
+    result = '0;
+    for (int s = 0; s < PIN_SLOTS; s++) begin
+      result = result | (select[s] ? records[s] : '0);
+    end
+    return result;
+  endfunction
+
   logic [PIN_SLOTS-1:0] commit_hit;
   logic [PIN_SLOTS-1:0] release_hit;
   logic [PIN_SLOTS-1:0] from_hit;
   logic [PIN_SLOTS-1:0] to_hit;
   logic [PIN_SLOTS-1:0] from_select;
+  logic [PIN_SLOTS-1:0] to_select;
   logic [PIN_SLOTS-1:0] check_select;
 
   assign commit_hit   = decode(commit_valid, commit_pin);
   assign release_hit  = decode(release_valid, release_pin);
   assign from_select  = decode(1'b1, move_from);
+  assign to_select    = decode(1'b1, move_to);
   assign from_hit     = move_valid ? from_select : '0;
-  assign to_hit       = decode(move_valid && !move_drop, move_to);
+  assign to_hit       = (move_valid && !move_drop) ? to_select : '0;
   assign check_select = decode(1'b1, check_pin);
 
   // ---------------------------------------------------------------------------
@@ -93,19 +125,21 @@ module sfx_filter_pin_table
   // ---------------------------------------------------------------------------
   logic [SET_W-1:0] from_set;
   logic [FILTER_WAY_W-1:0] from_way;
-  logic [LINE_TAG_W-1:0] from_tag;
   logic from_occupied;
+  logic [PIN_W-1:0] from_record;
+  logic [PIN_W-1:0] to_record;
 
   always_comb begin
     from_set = '0;
     from_way = '0;
-    from_tag = '0;
     for (int s = 0; s < PIN_SLOTS; s++) begin
       from_set = from_set | (from_select[s] ? slot_set[s] : '0);
       from_way = from_way | (from_select[s] ? slot_way[s] : '0);
-      from_tag = from_tag | (from_select[s] ? slot_tag[s] : '0);
     end
   end
+
+  assign from_record = record_of(from_select, slot_record);
+  assign to_record   = record_of(to_select, slot_record);
 
   // Two pins can hold one valid entry, so a write through one of them must
   // reach the other, or its later write would count the entry twice.
@@ -140,18 +174,32 @@ module sfx_filter_pin_table
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < PIN_SLOTS; s++) begin
+        slot_record[s] <= PIN_W'(s);
+      end
+    end else begin
+      for (int s = 0; s < PIN_SLOTS; s++) begin
+        if (to_hit[s]) begin
+          slot_record[s] <= from_record;
+        end else if (from_hit[s] && !move_drop) begin
+          slot_record[s] <= to_record;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int s = 0; s < PIN_SLOTS; s++) begin
       if (to_hit[s]) begin
         slot_set[s]      <= from_set;
         slot_way[s]      <= from_way;
-        slot_tag[s]      <= from_tag;
         slot_occupied[s] <= from_occupied;
         slot_stale[s]    <= move_from_stale;
       end
       if (commit_hit[s]) begin
         slot_set[s]      <= commit_set;
         slot_way[s]      <= commit_way;
-        slot_tag[s]      <= commit_tag;
         slot_occupied[s] <= commit_updated ? update_occupied : commit_occupied;
         slot_stale[s]    <= commit_stale;
       end
@@ -160,6 +208,66 @@ module sfx_filter_pin_table
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // RECORD RAM
+  // ---------------------------------------------------------------------------
+  // The record of the write's slot is read in its acceptance cycle. A move
+  // into that slot in the same cycle hands it the source's record. The RAM
+  // returns no data for a row written in the cycle of its read, so a commit
+  // to the row read is forwarded.
+  logic [PIN_W-1:0] commit_record;
+  logic [PIN_W-1:0] next_record[2];
+  logic [PIN_W-1:0] next_pin;
+  logic [PIN_W-1:0] read_record;
+  record_t commit_data;
+  record_t ram_rdata;
+  logic forward_q;
+  record_t forward_data_q;
+  record_t check_record;
+
+  assign commit_record = record_of(commit_hit, slot_record);
+  assign commit_data   = '{set: commit_set, way: commit_way, tag: commit_tag};
+
+  for (genvar c = 0; c < 2; c++) begin : g_next
+    assign next_record[c] = record_of(decode(1'b1, next_check_pin[c]), slot_record);
+  end
+
+  assign next_pin = next_check_first ? next_check_pin[0] : next_check_pin[1];
+  assign read_record = (move_valid && !move_drop && move_to == next_pin) ? from_record :
+      (next_check_first ? next_record[0] : next_record[1]);
+
+  sfx_ram_1r1w #(
+      .DEPTH(RECORDS),
+      .WIDTH(RECORD_W)
+  ) u_records (
+      .clk  (clk),
+      .wen  (commit_valid),
+      .waddr(commit_record),
+      .wdata(commit_data),
+      .ren  (next_check_read),
+      .raddr(read_record),
+      .rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_q <= 1'b0;
+    end else begin
+      forward_q <= commit_valid && commit_record == read_record;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_valid) begin
+      forward_data_q <= commit_data;
+    end
+  end
+
+  assign check_record = forward_q ? forward_data_q : ram_rdata;
+  assign check_set = check_record.set;
+  assign check_way = check_record.way;
+  assign check_tag = check_record.tag;
 
   // ---------------------------------------------------------------------------
   // SET PROBE
@@ -193,17 +301,6 @@ module sfx_filter_pin_table
   always_comb begin
     for (int p = 0; p < READ_PORTS; p++) begin
       read_valid[p] = |(decode(1'b1, read_pin[p]) & slot_valid);
-    end
-  end
-
-  always_comb begin
-    check_set = '0;
-    check_way = '0;
-    check_tag = '0;
-    for (int s = 0; s < PIN_SLOTS; s++) begin
-      check_set = check_set | (check_select[s] ? slot_set[s] : '0);
-      check_way = check_way | (check_select[s] ? slot_way[s] : '0);
-      check_tag = check_tag | (check_select[s] ? slot_tag[s] : '0);
     end
   end
 

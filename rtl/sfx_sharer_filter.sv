@@ -133,6 +133,7 @@ module sfx_sharer_filter
   logic          [FILTER_WAY_W-1:0] acc_way;
   logic          [       PIN_W-1:0] acc_pin;
   filter_entry_t                    acc_entry;
+  logic                             acc_from_xs;
   logic                             acc_read;
   logic                             acc_write;
   logic                             move_go;
@@ -175,6 +176,7 @@ module sfx_sharer_filter
       .acc_way       (acc_way),
       .acc_pin       (acc_pin),
       .acc_entry     (acc_entry),
+      .acc_from_xs   (acc_from_xs),
       .acc_read      (acc_read),
       .acc_write     (acc_write),
       .move_go       (move_go),
@@ -534,6 +536,11 @@ module sfx_sharer_filter
   // ---------------------------------------------------------------------------
   // PIN TABLE
   // ---------------------------------------------------------------------------
+  logic [PIN_W-1:0] next_check_pin[2];
+
+  assign next_check_pin[0] = xs.req_pin;
+  assign next_check_pin[1] = it.req_pin;
+
   sfx_filter_pin_table #(
       .READ_PORTS(READ_PORTS),
       .SETS      (SETS)
@@ -545,6 +552,9 @@ module sfx_sharer_filter
       .probe_stale    (probe_stale),
       .read_pin       (read_pin),
       .read_valid     (read_valid),
+      .next_check_read(xs.req_valid || it.req_valid),
+      .next_check_first(acc_from_xs),
+      .next_check_pin (next_check_pin),
       .check_pin      (check_pin_q),
       .check_set      (pinned_set),
       .check_way      (pinned_way),

@@ -4,6 +4,8 @@ rtl/sfx_filter_if.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/sfx_ram_1p.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/sfx_ram_1r1w.sv
 rtl/sfx_filter_pin_table.sv
 rtl/sfx_filter_response.sv
 rtl/sfx_filter_select.sv

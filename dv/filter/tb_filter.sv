@@ -1036,6 +1036,75 @@ module tb_filter;
     return -1;
   endfunction
 
+  // writes that reach the pin table in the cycle their slot changes
+  task automatic test_pin_record_race();
+    rsp_t   x;
+    req_t   r[3];
+    longint at_move;
+    longint at_write;
+    int     way;
+    line_addr_t a = line(510, 1);
+    line_addr_t b = line(511, 1);
+    line_addr_t c = line(511, 2);
+
+    // a write through the slot that a move fills in the same cycle
+    lookup(PORT_XS, FOP_LOOKUP, a, 8, x);
+    expect_rsp("reserve a", x, 0, 1, 0, 0, -1);
+    way = x.way;
+    idle(wake_delay + 2);
+    r[0] = blank_req();
+    r[0].op = FOP_WRITE;
+    r[0].addr = a;
+    r[0].pin = 7'd75;
+    r[0].way = FILTER_WAY_W'(way);
+    r[0].entry = entry_for(a, 2);
+    fork
+      move(PORT_XS, 8, 75, at_move);
+      send(PORT_IT, r[0], at_write);
+    join
+    if (at_move != at_write)
+      fail($sformatf("move accepted at %0d, write at %0d", at_move, at_write));
+    lookup(PORT_IT, FOP_CHECK, a, 76, x);
+    expect_rsp("write through the filled slot", x, 1, 0, 0, 0, way);
+    if (x.entry.presence != 3'd2) fail("write through the filled slot was lost");
+    release_pin(PORT_IT, 76);
+
+    // a write that reads its slot in the cycle its lookup pins it, into a way
+    // that a holds awake
+    way = m_victim(set_of(b));
+    if (!u_dut.way_awake[way]) fail($sformatf("way %0d asleep", way));
+    for (int i = 0; i < 3; i++) begin
+      r[i] = blank_req();
+      r[i].id = ++next_id;
+    end
+    r[0].op = FOP_LOOKUP;
+    r[0].addr = b;
+    r[0].pin = 7'd77;
+    r[1].op = FOP_CHECK;
+    r[1].addr = c;
+    r[1].pin = 7'd78;
+    r[2].op = FOP_WRITE;
+    r[2].addr = b;
+    r[2].pin = 7'd77;
+    r[2].way = FILTER_WAY_W'(way);
+    r[2].entry = entry_for(b, 4);
+    slot_state[77] = SLOT_WAIT;
+    slot_line[77] = b;
+    slot_state[78] = SLOT_WAIT;
+    slot_line[78] = c;
+    for (int i = 0; i < 3; i++) port_q[PORT_IT].push_back(r[i]);
+    wait (accepted_id[PORT_IT] >= r[2].id);
+    if (accept_at[r[2].id] != accept_at[r[0].id] + 2)
+      fail($sformatf("write accepted at %0d, its lookup at %0d", accept_at[r[2].id],
+                     accept_at[r[0].id]));
+    lookup(PORT_IT, FOP_CHECK, b, 79, x);
+    expect_rsp("write behind its lookup", x, 1, 0, 0, 0, way);
+    if (x.entry.presence != 3'd4) fail("write behind its lookup was lost");
+    release_pin(PORT_IT, 79);
+    if (err_seen != 0) fail($sformatf("%0d error events", err_seen));
+    drain();
+  endtask
+
   task automatic test_pin_move();
     rsp_t x;
     longint at_move;
@@ -1491,6 +1560,7 @@ module tb_filter;
       "pin_all": test_pin_all();
       "aging_abandon": test_aging_abandon();
       "pin_move": test_pin_move();
+      "pin_record_race": test_pin_record_race();
       "stale_tag": test_stale_tag();
       "same_set_b2b": test_same_set_b2b();
       "retention", "retention_nodelay": test_retention();

@@ -50,5 +50,13 @@ bind sfx_sharer_filter sfx_filter_chk #(
     .slot_valid    (u_pin_table.slot_valid),
     .slot_set      (u_pin_table.slot_set),
     .slot_way      (u_pin_table.slot_way),
-    .slot_tag      (u_pin_table.slot_tag)
+    .move_valid    (u_pin_table.move_valid),
+    .move_drop     (u_pin_table.move_drop),
+    .move_from     (u_pin_table.move_from),
+    .move_to       (u_pin_table.move_to),
+    .check_valid   (check_valid_q),
+    .check_pin     (check_pin_q),
+    .check_set     (pinned_set),
+    .check_way     (pinned_way),
+    .check_tag     (pinned_tag)
 );

@@ -62,7 +62,15 @@ module sfx_filter_chk
     input logic [   PIN_SLOTS-1:0] slot_valid,
     input logic [SET_W-1:0] slot_set  [PIN_SLOTS],
     input logic [FILTER_WAY_W-1:0] slot_way  [PIN_SLOTS],
-    input logic [LINE_TAG_W-1:0] slot_tag  [PIN_SLOTS]
+    input logic                    move_valid,
+    input logic                    move_drop,
+    input logic [       PIN_W-1:0] move_from,
+    input logic [       PIN_W-1:0] move_to,
+    input logic                    check_valid,
+    input logic [       PIN_W-1:0] check_pin,
+    input logic [SET_W-1:0] check_set,
+    input logic [FILTER_WAY_W-1:0] check_way,
+    input logic [LINE_TAG_W-1:0] check_tag
 );
 
   // ---------------------------------------------------------------------------
@@ -182,6 +190,27 @@ module sfx_filter_chk
   // ---------------------------------------------------------------------------
   // PINS
   // ---------------------------------------------------------------------------
+  // The table keeps tags in its record RAM, so the checker follows each
+  // slot's tag from the commits and moves.
+  logic [LINE_TAG_W-1:0] slot_tag[PIN_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (move_valid && !move_drop) begin
+      slot_tag[move_to] <= slot_tag[move_from];
+    end
+    if (commit) begin
+      slot_tag[commit_pin] <= commit_tag;
+    end
+  end
+
+  // the record read for a write check is the one its slot holds
+  a_check_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_valid && slot_valid[check_pin] |->
+      check_set == slot_set[check_pin] && check_way == slot_way[check_pin] &&
+      check_tag == slot_tag[check_pin])
+  else $error("sfx_filter_chk: slot %0d record differs from its pin", check_pin);
+
   a_hit_unique :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_ways))
   else $error("sfx_filter_chk: line hits in more than one way (%b)", hit_ways);
