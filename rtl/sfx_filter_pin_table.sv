@@ -226,7 +226,7 @@ module sfx_filter_pin_table
   record_t forward_data_q;
   record_t check_record;
 
-  assign commit_record = record_of(commit_hit, slot_record);
+  assign commit_record = record_of(decode(1'b1, commit_pin), slot_record);
   assign commit_data   = '{set: commit_set, way: commit_way, tag: commit_tag};
 
   for (genvar c = 0; c < 2; c++) begin : g_next
