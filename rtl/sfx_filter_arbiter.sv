@@ -39,12 +39,12 @@ module sfx_filter_arbiter
     input logic [FILTER_WAYS-1:0] way_awake,
 
     // ACCEPTED ACCESS
-    output logic                             acc_busy,   // a client holds the array, granted or not
     output filter_op_e                       acc_op,
     output line_addr_t                       acc_addr,
     output logic          [FILTER_WAY_W-1:0] acc_way,
     output logic          [       PIN_W-1:0] acc_pin,
     output filter_entry_t                    acc_entry,
+    output logic                             acc_from_xs,
     output logic                             acc_read,
     output logic                             acc_write,
 
@@ -61,6 +61,7 @@ module sfx_filter_arbiter
   logic pick_xs;
   logic pick_it;
   logic acc_valid;
+  logic acc_busy;  // a client holds the array, granted or not
   logic xs_blocked;
   logic it_blocked;
   logic grant_xs;
@@ -124,6 +125,7 @@ module sfx_filter_arbiter
     acc_entry.nru = 1'b1;
   end
 
+  assign acc_from_xs = pick_xs;
   assign acc_busy  = ready && (pick_xs || pick_it);
   assign acc_read  = acc_busy && acc_op != FOP_WRITE;
   assign acc_write = acc_valid && acc_op == FOP_WRITE;
