@@ -35,7 +35,10 @@ module sfx_out_alloc
     // BYPASS EVENTS
     output logic bypass_retire_same_cycle,
     output logic bypass_retire_cycle_before,
-    output logic bypass_handover
+    output logic bypass_handover,
+
+    // an allocation of this cycle may join a wake list
+    output logic may_join
 );
 
   localparam int FREE_COUNT_W = OUT_INDEX_W + 1;
@@ -176,6 +179,8 @@ module sfx_out_alloc
     alloc.owner = owner;
     alloc.tail  = join_tail;
   end
+
+  assign may_join = s2_valid && (s2_hit || s2_same_line);
 
   // POOL ROOM
   // A grant is made only when an entry is certain to be free for it in

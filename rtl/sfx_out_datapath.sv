@@ -21,6 +21,8 @@ module sfx_out_datapath
     input out_index_t link_write_entry,
     input logic       link_write_beat,
     input beat_t      link_write_data,
+    input logic       link_write_last,   // the beat completes its line
+    input grant_e     link_write_grant,  // grant of the line, GRANT_ERR if poisoned
 
     // WRITEBACK DATA FROM THE AGENTS
     input logic wb_push_valid,
@@ -41,6 +43,8 @@ module sfx_out_datapath
     output logic                     link_dat_done_valid,
     output out_index_t               link_dat_done_entry,
     output logic                     link_dat_done_snoop,
+    output logic                     fab_dat_ending,
+    output logic                     link_dat_ending,
     output logic       [ENTRIES-1:0] link_hold,
 
     // TAG RAMS, READ AT THE PICK
@@ -95,6 +99,7 @@ module sfx_out_datapath
   logic [ENTRIES-1:0] fab_want;
   logic [OUT_INDEX_W:0] fab_first;
   logic fab_pick;
+  logic fab_direct;
   logic fab_read_valid;
   logic fab_read_zero;
   fab_dat_t fab_read_header;
@@ -224,14 +229,19 @@ module sfx_out_datapath
     end
   end
 
+  // A line whose last beat is written in this cycle is picked at once when no
+  // other line waits, which saves the cycle its entry would spend in the
+  // deliver state before the pick.
   assign fab_first = find_first(OUT_ENTRIES'(fab_want));
   assign fab_space = (fab_out_count + OUT_COUNT_W'(fab_read_valid)) < OUT_COUNT_W'(OUT_FIFO_DEPTH);
   assign fab_go = fab_busy && fab_space && (fab_no_read || fab_read_grant);
   assign fab_last = fab_go && fab_beat;
-  assign fab_pick = (!fab_busy || fab_last) && fab_first[OUT_INDEX_W];
+  assign fab_direct = !fab_first[OUT_INDEX_W] && link_write_valid && link_write_last;
+  assign fab_pick = (!fab_busy || fab_last) && (fab_first[OUT_INDEX_W] || fab_direct);
 
   assign fab_dat_done_valid = fab_last;
   assign fab_dat_done_entry = fab_entry;
+  assign fab_dat_ending = fab_busy && fab_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,7 +259,7 @@ module sfx_out_datapath
     end
   end
 
-  assign fab_pick_entry = fab_first[OUT_INDEX_W-1:0];
+  assign fab_pick_entry = fab_direct ? link_write_entry : fab_first[OUT_INDEX_W-1:0];
 
   always_comb begin
     fab_pick_header = '0;
@@ -261,6 +271,10 @@ module sfx_out_datapath
     fab_pick_header.state = ctrl_q[fab_pick_entry].err ? GRANT_ERR : ctrl_q[fab_pick_entry].grant;
     fab_pick_header.poison = ctrl_q[fab_pick_entry].err;
     fab_pick_header.addr = info_q[fab_pick_entry].addr;
+    if (fab_direct) begin
+      fab_pick_header.state  = link_write_grant;
+      fab_pick_header.poison = link_write_grant == GRANT_ERR;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -334,6 +348,7 @@ module sfx_out_datapath
   assign link_dat_done_valid = link_last;
   assign link_dat_done_entry = link_entry;
   assign link_dat_done_snoop = link_snoop;
+  assign link_dat_ending = link_busy && link_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

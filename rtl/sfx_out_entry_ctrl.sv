@@ -51,6 +51,14 @@ module sfx_out_entry_ctrl
     input out_index_t link_dat_done_entry,
     input logic       link_dat_done_snoop,
 
+    // CLOCK REQUESTS
+    input logic alloc_may_join,  // this cycle's allocation may join a wake list
+    input logic link_req_room,
+    input logic link_rsp_room,
+    input logic fab_rsp_room,
+    input logic fab_dat_ending,  // the fabric data engine may finish its entry
+    input logic link_dat_ending, // the link data engine may finish its entry
+
     // DRAIN
     input logic [ENTRIES-1:0] dead,        // home link not usable
     input logic [ENTRIES-1:0] snoop_dead,  // link of the snoop data not usable
@@ -106,15 +114,31 @@ module sfx_out_entry_ctrl
   assign info_next = alloc.info;
 
   // CLOCK REQUESTS
-  // Taken from the decoded events and the drain conditions rather than from
-  // a compare of the next state, which would sit behind every event. The
-  // events of the input ports (CompAck, writeback data, link responses and
-  // data) and the writeback FIFO pop request the clock at the top.
+  // Taken from flops through a short decode. Where an event comes out of a
+  // long pick, the clock runs whenever the event can happen: an entry that
+  // waits for a sender with room, the entry of a data engine on its last
+  // beat, and while an allocation may join a wake list, every active entry
+  // (a possible owner) and every entry that ends a list (a possible tail).
+  // The input events request their clock at the top.
+  logic [ENTRIES-1:0] send_ready;
+  logic [ENTRIES-1:0] join_ready;
+  logic [ENTRIES-1:0] fab_dat_end_hit;
+  logic [ENTRIES-1:0] link_dat_end_hit;
+
+  assign fab_dat_end_hit  = decode(fab_dat_ending, fab_dat_done_entry);
+  assign link_dat_end_hit = decode(link_dat_ending, link_dat_done_entry);
+
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      entry_touch[e] = retire_hit[e] || handover_hit[e] || alloc_hit[e] || join_hit[e] ||
-          owner_hit[e] || take_hit[e] || link_req_pick_hit[e] || link_rsp_pick_hit[e] ||
-          fab_rsp_pick_hit[e] || fab_dat_done_hit[e] || link_dat_done_hit[e] ||
+      out_state_e state;
+      state = ctrl_q[e].state;
+      join_ready[e] = alloc_may_join && state != OS_FREE &&
+          (state != OS_PARKED || !ctrl_q[e].next_valid);
+      send_ready[e] = (link_req_room && (state == OS_RD_ISSUE || state == OS_WB_ISSUE)) ||
+          (link_rsp_room && (state == OS_RD_COMP_ACK || state == OS_WB_CANCEL)) ||
+          (fab_rsp_room && (state == OS_WB_GO || state == OS_RD_ERR_COMP));
+      entry_touch[e] = retire_hit[e] || handover_hit[e] || alloc_hit[e] || join_ready[e] ||
+          take_hit[e] || send_ready[e] || fab_dat_end_hit[e] || link_dat_end_hit[e] ||
           (dead[e] && !link_hold[e]) ||
           (snoop_dead[e] && !link_hold[e] && ctrl_q[e].snoop_pending);
     end

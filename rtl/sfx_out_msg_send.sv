@@ -21,6 +21,9 @@ module sfx_out_msg_send
     output out_index_t link_rsp_pick_entry,
     output logic       fab_rsp_pick_valid,
     output out_index_t fab_rsp_pick_entry,
+    output logic       link_req_room,
+    output logic       link_rsp_room,
+    output logic       fab_rsp_room,
 
     // PULL TAG RAM, READ AT THE LINK RESPONSE PICK
     output logic       cancel_tag_read,
@@ -77,12 +80,15 @@ module sfx_out_msg_send
   assign link_rsp_first = find_first(OUT_ENTRIES'(want_link_rsp));
   assign fab_rsp_first = find_first(OUT_ENTRIES'(want_fab_rsp));
 
-  assign link_req_pick_valid = link_req_first[OUT_INDEX_W] && link_req_count < COUNT_W'(FIFO_DEPTH);
+  assign link_req_room = link_req_count < COUNT_W'(FIFO_DEPTH);
+  assign link_rsp_room = link_rsp_count + COUNT_W'(link_rsp_stage_valid) < COUNT_W'(RSP_FIFO_DEPTH);
+  assign fab_rsp_room = fab_rsp_count < COUNT_W'(FIFO_DEPTH);
+
+  assign link_req_pick_valid = link_req_first[OUT_INDEX_W] && link_req_room;
   assign link_req_pick_entry = link_req_first[OUT_INDEX_W-1:0];
-  assign link_rsp_pick_valid = link_rsp_first[OUT_INDEX_W] &&
-      link_rsp_count + COUNT_W'(link_rsp_stage_valid) < COUNT_W'(RSP_FIFO_DEPTH);
+  assign link_rsp_pick_valid = link_rsp_first[OUT_INDEX_W] && link_rsp_room;
   assign link_rsp_pick_entry = link_rsp_first[OUT_INDEX_W-1:0];
-  assign fab_rsp_pick_valid = fab_rsp_first[OUT_INDEX_W] && fab_rsp_count < COUNT_W'(FIFO_DEPTH);
+  assign fab_rsp_pick_valid = fab_rsp_first[OUT_INDEX_W] && fab_rsp_room;
   assign fab_rsp_pick_entry = fab_rsp_first[OUT_INDEX_W-1:0];
 
   // LINK REQUEST

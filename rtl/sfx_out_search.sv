@@ -16,6 +16,7 @@ module sfx_out_search
     input  out_index_t               snoop_index,
 
     input logic [ENTRIES-1:0] pull_hit,  // pull acting on the entry in this cycle
+    input logic [ENTRIES-1:0] end_hit,   // completion acting on the entry in this cycle
 
     input logic       retire_valid,
     input out_index_t retire_entry,
@@ -55,12 +56,14 @@ module sfx_out_search
   // The take is applied one cycle after the search, so the class reflects
   // the events that act in the search cycle. A take still in flight counts
   // as stale, and a pull in this cycle counts as already sent, because the
-  // take would reach the entry after the pull.
+  // take would reach the entry after the pull. A link response acts one
+  // cycle after it arrives, so a completion acting now has arrived before
+  // the search and its entry no longer answers.
   assign take_hit   = ENTRIES'(take_valid) << take_entry;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      fresh[e] = !ctrl_q[e].stale && !take_hit[e];
+      fresh[e] = !ctrl_q[e].stale && !take_hit[e] && !end_hit[e];
       class_busy[e] = ctrl_q[e].state == OS_WB_GO || ctrl_q[e].state == OS_WB_DATA_WAIT;
       class_data[e] = fresh[e] && !pull_hit[e] &&
           (ctrl_q[e].state == OS_WB_ISSUE || ctrl_q[e].state == OS_WB_PULL_WAIT);

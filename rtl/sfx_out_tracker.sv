@@ -89,6 +89,7 @@ module sfx_out_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   out_index_t snoop_index;
   logic [ENTRIES-1:0] pull_hit;
+  logic [ENTRIES-1:0] end_hit;
   logic take_valid;
   out_index_t take_entry;
   socket_t take_socket;
@@ -96,6 +97,11 @@ module sfx_out_tracker
   logic [1:0] take_meta;
 
   // INPUT EVENTS
+  logic link_rsp_held;
+  link_msg_t link_rsp_q;
+  logic link_dat_held;
+  link_dat_t link_dat_q;
+  logic [ENTRIES-1:0] ack_waiting;
   tag_t fab_rsp_tag;
   logic [ENTRIES-1:0] wb_match;
   logic [OUT_INDEX_W:0] wb_match_first;
@@ -120,6 +126,8 @@ module sfx_out_tracker
   logic link_dat_ok;
   logic link_dat_valid;
   logic link_dat_bad;
+  logic link_dat_last;
+  grant_e line_grant;
 
   // TAG RAMS
   localparam int RAM_ADDR_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
@@ -146,6 +154,12 @@ module sfx_out_tracker
   out_index_t link_dat_done_entry;
   logic link_dat_done_snoop;
   logic [ENTRIES-1:0] link_hold;
+  logic link_req_room;
+  logic link_rsp_room;
+  logic fab_rsp_room;
+  logic fab_dat_ending;
+  logic link_dat_ending;
+  logic alloc_may_join;
 
   // ERRORS
   logic [ERR_EVENTS-1:0] err_event;
@@ -183,7 +197,8 @@ module sfx_out_tracker
     );
 
     // A group's clock must run for reset and for every edge that changes one
-    // of its entries.
+    // of its entries. Every request below comes from flops through a short
+    // decode, because the clock gate's enable has little of the cycle left.
     assign group_req[g] = !rst_n ||
         |(entry_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES] | port_touch[g*GROUP_ENTRIES+:GROUP_ENTRIES]);
   end
@@ -200,6 +215,7 @@ module sfx_out_tracker
       entry_active[e] = ctrl_q[e].state != OS_FREE && ctrl_q[e].state != OS_PARKED;
       entry_next_valid[e] = ctrl_q[e].next_valid;
       wb_waiting[e] = ctrl_q[e].state == OS_WB_DATA_WAIT;
+      ack_waiting[e] = ctrl_q[e].state == OS_RD_ACK_WAIT;
       dead[e] = !entry_free[e] && !socket_ok_q[info_q[e].home];
       snoop_dead[e] = !socket_ok_q[ctrl_q[e].snoop_socket];
     end
@@ -260,7 +276,8 @@ module sfx_out_tracker
       .alloc                     (alloc),
       .bypass_retire_same_cycle  (bypass_retire_same_cycle),
       .bypass_retire_cycle_before(bypass_retire_cycle_before),
-      .bypass_handover           (bypass_handover)
+      .bypass_handover           (bypass_handover),
+      .may_join                  (alloc_may_join)
   );
 
   sfx_out_cam #(
@@ -351,21 +368,37 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // LINK INPUTS
   // ---------------------------------------------------------------------------
-  // Link responses and data always sink; anything that does not fit the
-  // entry's state is dropped and logged.
+  // Link responses and data always sink. Each is held for one cycle and
+  // acts from the register, so its clock request comes from a flop. Anything
+  // that does not fit the entry's state then is dropped and logged.
   assign link_rsp_in.ready = 1'b1;
   assign link_dat_in.ready = 1'b1;
 
-  assign link_rsp_entry = link_rsp_in.data.dst_tag.index;
-  assign link_dat_entry = link_dat_in.data.tag.index;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_rsp_held <= 1'b0;
+      link_dat_held <= 1'b0;
+    end else begin
+      link_rsp_held <= link_rsp_in.valid;
+      link_dat_held <= link_dat_in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_rsp_in.valid) link_rsp_q <= link_rsp_in.data;
+    if (link_dat_in.valid) link_dat_q <= link_dat_in.data;
+  end
+
+  assign link_rsp_entry = link_rsp_q.dst_tag.index;
+  assign link_dat_entry = link_dat_q.tag.index;
 
   always_comb begin
     out_state_e state;
     state = ctrl_q[link_rsp_entry].state;
     link_rsp_ok = 1'b0;
-    if (link_rsp_in.data.dst_tag.space == TAG_OUT &&
-        link_rsp_in.data.socket == info_q[link_rsp_entry].home) begin
-      case (link_rsp_in.data.op)
+    if (link_rsp_q.dst_tag.space == TAG_OUT &&
+        link_rsp_q.socket == info_q[link_rsp_entry].home) begin
+      case (link_rsp_q.op)
         LRSP_ERR_COMP:
         link_rsp_ok = (state == OS_RD_WAIT && ctrl_q[link_rsp_entry].beats == 2'b00) ||
             state == OS_WB_PULL_WAIT;
@@ -376,29 +409,32 @@ module sfx_out_tracker
     end
   end
 
-  assign link_rsp_valid = link_rsp_in.valid && link_rsp_ok;
-  assign link_rsp_bad = link_rsp_in.valid && !link_rsp_ok;
-  assign link_rsp_remote_error = link_rsp_valid && link_rsp_in.data.op == LRSP_ERR_COMP;
+  assign link_rsp_valid = link_rsp_held && link_rsp_ok;
+  assign link_rsp_bad = link_rsp_held && !link_rsp_ok;
+  assign link_rsp_remote_error = link_rsp_valid && link_rsp_q.op == LRSP_ERR_COMP;
 
-  assign link_dat_ok = link_dat_in.data.tag.space == TAG_OUT &&
+  assign link_dat_ok = link_dat_q.tag.space == TAG_OUT &&
       ctrl_q[link_dat_entry].state == OS_RD_WAIT &&
-      !ctrl_q[link_dat_entry].beats[link_dat_in.data.beat] &&
-      link_dat_in.data.socket == info_q[link_dat_entry].home;
+      !ctrl_q[link_dat_entry].beats[link_dat_q.beat] &&
+      link_dat_q.socket == info_q[link_dat_entry].home;
 
-  assign link_dat_valid = link_dat_in.valid && link_dat_ok;
-  assign link_dat_bad = link_dat_in.valid && !link_dat_ok;
+  assign link_dat_valid = link_dat_held && link_dat_ok;
+  assign link_dat_last = (ctrl_q[link_dat_entry].beats | (2'b01 << link_dat_q.beat)) == 2'b11;
+  assign line_grant =
+      (ctrl_q[link_dat_entry].err || grant_e'(link_dat_q.meta) == GRANT_ERR) ?
+      GRANT_ERR : grant_e'(link_dat_q.meta);
+  assign link_dat_bad = link_dat_held && !link_dat_ok;
 
-  assign pull_hit = ENTRIES'(link_rsp_valid && link_rsp_in.data.op == LRSP_WB_PULL) << link_rsp_entry;
+  assign pull_hit = ENTRIES'(link_rsp_valid && link_rsp_q.op == LRSP_WB_PULL) << link_rsp_entry;
+  assign end_hit = ENTRIES'(link_rsp_valid && link_rsp_q.op != LRSP_WB_PULL) << link_rsp_entry;
 
-  // CLOCK REQUESTS OF THE INPUT PORTS
-  // Taken from the raw entry index of each input rather than from its state
-  // check, to keep the entry state mux off the path from the ports to the
-  // clock gates. A refused message only runs one clock for a cycle. The
+  // CLOCK REQUESTS OF THE INPUT EVENTS
+  // Link events request their entry's clock from the input registers. A
+  // CompAck or a writeback beat from the agent can only act on an entry that
+  // waits for it, so such an entry keeps its group's clock running. The
   // writeback FIFO head asks as well, because link data can hold its pop.
-  assign port_touch = (ENTRIES'(fab_rsp_in.valid) << fab_rsp_tag.index) |
-      (ENTRIES'(link_rsp_in.valid) << link_rsp_entry) |
-      (ENTRIES'(link_dat_in.valid) << link_dat_entry) |
-      (fab_dat_in.valid ? wb_waiting : '0) |
+  assign port_touch = (ENTRIES'(link_rsp_held) << link_rsp_entry) |
+      (ENTRIES'(link_dat_held) << link_dat_entry) | ack_waiting | wb_waiting |
       (ENTRIES'(wb_head_valid) << wb_pop_entry);
 
   // ---------------------------------------------------------------------------
@@ -423,11 +459,11 @@ module sfx_out_tracker
       .wb_pop_cancel      (wb_pop_cancel),
       .link_rsp_valid     (link_rsp_valid),
       .link_rsp_entry     (link_rsp_entry),
-      .link_rsp_op        (link_rsp_in.data.op),
+      .link_rsp_op        (link_rsp_q.op),
       .link_dat_valid     (link_dat_valid),
       .link_dat_entry     (link_dat_entry),
-      .link_dat_beat      (link_dat_in.data.beat),
-      .link_dat_grant     (grant_e'(link_dat_in.data.meta)),
+      .link_dat_beat      (link_dat_q.beat),
+      .link_dat_grant     (grant_e'(link_dat_q.meta)),
       .take_valid         (take_valid),
       .take_entry         (take_entry),
       .take_socket        (take_socket),
@@ -442,6 +478,12 @@ module sfx_out_tracker
       .link_dat_done_valid(link_dat_done_valid),
       .link_dat_done_entry(link_dat_done_entry),
       .link_dat_done_snoop(link_dat_done_snoop),
+      .alloc_may_join     (alloc_may_join),
+      .link_req_room      (link_req_room),
+      .link_rsp_room      (link_rsp_room),
+      .fab_rsp_room       (fab_rsp_room),
+      .fab_dat_ending     (fab_dat_ending),
+      .link_dat_ending    (link_dat_ending),
       .dead               (dead),
       .snoop_dead         (snoop_dead),
       .link_hold          (link_hold),
@@ -457,7 +499,7 @@ module sfx_out_tracker
   // Tags that are written by one event and read only when a message is
   // built. The home's pull tag has one copy for the link data engine and one
   // for the WbCancel sender.
-  assign pull_write = link_rsp_valid && link_rsp_in.data.op == LRSP_WB_PULL;
+  assign pull_write = link_rsp_valid && link_rsp_q.op == LRSP_WB_PULL;
   assign snoop_write_data = '{tag: take_tag, meta: take_meta};
 
   sfx_ram_1r1w #(
@@ -467,7 +509,7 @@ module sfx_out_tracker
       .clk  (clk),
       .wen  (pull_write),
       .waddr(RAM_ADDR_W'(link_rsp_entry)),
-      .wdata(link_rsp_in.data.src_tag),
+      .wdata(link_rsp_q.src_tag),
       .ren  (data_tag_read),
       .raddr(RAM_ADDR_W'(data_tag_entry)),
       .rdata(data_pull_tag)
@@ -480,7 +522,7 @@ module sfx_out_tracker
       .clk  (clk),
       .wen  (pull_write),
       .waddr(RAM_ADDR_W'(link_rsp_entry)),
-      .wdata(link_rsp_in.data.src_tag),
+      .wdata(link_rsp_q.src_tag),
       .ren  (cancel_tag_read),
       .raddr(RAM_ADDR_W'(cancel_tag_entry)),
       .rdata(cancel_pull_tag)
@@ -519,6 +561,9 @@ module sfx_out_tracker
       .link_rsp_pick_entry(link_rsp_pick_entry),
       .fab_rsp_pick_valid (fab_rsp_pick_valid),
       .fab_rsp_pick_entry (fab_rsp_pick_entry),
+      .link_req_room      (link_req_room),
+      .link_rsp_room      (link_rsp_room),
+      .fab_rsp_room       (fab_rsp_room),
       .cancel_tag_read    (cancel_tag_read),
       .cancel_tag_entry   (cancel_tag_entry),
       .cancel_pull_tag    (cancel_pull_tag),
@@ -541,8 +586,10 @@ module sfx_out_tracker
       .usable             (usable),
       .link_write_valid   (link_dat_valid),
       .link_write_entry   (link_dat_entry),
-      .link_write_beat    (link_dat_in.data.beat),
-      .link_write_data    (link_dat_in.data.data),
+      .link_write_beat    (link_dat_q.beat),
+      .link_write_data    (link_dat_q.data),
+      .link_write_last    (link_dat_last),
+      .link_write_grant   (line_grant),
       .wb_push_valid      (wb_push_valid),
       .wb_push_entry      (wb_match_index),
       .wb_push_beat       (fab_dat_in.data.beat),
@@ -559,6 +606,8 @@ module sfx_out_tracker
       .link_dat_done_valid(link_dat_done_valid),
       .link_dat_done_entry(link_dat_done_entry),
       .link_dat_done_snoop(link_dat_done_snoop),
+      .fab_dat_ending     (fab_dat_ending),
+      .link_dat_ending    (link_dat_ending),
       .link_hold          (link_hold),
       .tag_read           (data_tag_read),
       .tag_entry          (data_tag_entry),
@@ -583,6 +632,7 @@ module sfx_out_tracker
       .snoop_match (snoop_match),
       .snoop_index (snoop_index),
       .pull_hit    (pull_hit),
+      .end_hit     (end_hit),
       .retire_valid(retire.valid),
       .retire_entry(retire.entry),
       .take_valid  (take_valid),
@@ -604,9 +654,9 @@ module sfx_out_tracker
   assign err_code[4] = ERR_REMOTE_ERROR;
   assign err_addr[0] = fab_rsp_in.data.addr;
   assign err_addr[1] = fab_dat_in.data.addr;
-  assign err_addr[2] = link_rsp_in.data.addr;
+  assign err_addr[2] = link_rsp_q.addr;
   assign err_addr[3] = info_q[link_dat_entry].addr;
-  assign err_addr[4] = link_rsp_in.data.addr;
+  assign err_addr[4] = link_rsp_q.addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
