@@ -2,8 +2,9 @@
 module sfx_out_tracker_unit
   import sfx_pkg::*;
 #(
-    parameter  int SOCKETS = 2,
-    localparam int LINKS   = SOCKETS - 1
+    parameter  int SOCKETS    = 2,
+    localparam int LINKS      = SOCKETS - 1,
+    localparam int ERR_EVENTS = 5
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -12,7 +13,7 @@ module sfx_out_tracker_unit
     output logic                   [GROUPS-1:0] group_req,
            sfx_req_arb_if.arbiter               arb,
            sfx_search_if.responder              search,
-    output err_event_t                          err,
+    output err_event_t                          err        [ERR_EVENTS],
 
     input  logic      fab_rsp_in_valid,
     input  fab_rsp_t  fab_rsp_in_data,
