@@ -2,7 +2,7 @@
 module sfx_fabric_ram_fifo #(
     parameter type T = logic,
     parameter int DEPTH = 16,
-    parameter int RAM_W = 64,  // low bits of T kept in the RAM, the rest in flops
+    parameter int RAM_W = 64,  // low bits of T kept in the RAM below the flop limit
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -16,8 +16,16 @@ module sfx_fabric_ram_fifo #(
 );
 
   localparam int WIDTH = $bits(T);
-  localparam int SIDE_W = WIDTH - RAM_W;
   localparam int PTR_W = $clog2(DEPTH);
+
+  // A FIFO above the flop limit of the RAM wrapper keeps whole entries in
+  // the RAM, which the wrapper then maps to a macro of 64 or 128 rows.
+  localparam int FLOP_LIMIT = 4096;
+  localparam bit WHOLE = DEPTH * WIDTH > FLOP_LIMIT && DEPTH <= 128;
+  localparam int STORE_W = WHOLE ? WIDTH : RAM_W;  // bits of T in the RAM
+  localparam int SIDE_W = WIDTH - STORE_W;
+  localparam int RAM_DEPTH = !WHOLE ? DEPTH : (DEPTH <= 64) ? 64 : 128;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
   // The read decision counts the read in flight but not this cycle's pop, so
   // two output slots pass only two beats in three cycles. Three keep one beat
   // per cycle without a path from out_ready to the RAM read enable.
@@ -28,9 +36,8 @@ module sfx_fabric_ram_fifo #(
   logic [PTR_W-1:0] read_ptr;
   logic [COUNT_W-1:0] stored;  // written to the RAM and not yet read
   logic [WIDTH-1:0] push_bits;
-  logic [SIDE_W-1:0] side[DEPTH];
-  logic [SIDE_W-1:0] side_q;
-  logic [RAM_W-1:0] ram_rdata;
+  logic [WIDTH-1:0] read_bits;
+  logic [STORE_W-1:0] ram_rdata;
   logic read;
   logic read_q;
   logic [OUT_COUNT_W-1:0] out_count;
@@ -45,21 +52,30 @@ module sfx_fabric_ram_fifo #(
 
   // STORAGE
   sfx_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(RAM_W)
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(STORE_W)
   ) u_ram (
       .clk  (clk),
       .wen  (ram_push),
-      .waddr(write_ptr),
-      .wdata(push_bits[RAM_W-1:0]),
+      .waddr(RAM_ADDR_W'(write_ptr)),
+      .wdata(push_bits[STORE_W-1:0]),
       .ren  (read),
-      .raddr(read_ptr),
+      .raddr(RAM_ADDR_W'(read_ptr)),
       .rdata(ram_rdata)
   );
 
-  always_ff @(posedge clk) begin
-    if (ram_push) side[write_ptr] <= push_bits[WIDTH-1:RAM_W];
-    if (read) side_q <= side[read_ptr];
+  if (SIDE_W > 0) begin : g_side
+    logic [SIDE_W-1:0] side[DEPTH];
+    logic [SIDE_W-1:0] side_q;
+
+    always_ff @(posedge clk) begin
+      if (ram_push) side[write_ptr] <= push_bits[WIDTH-1:STORE_W];
+      if (read) side_q <= side[read_ptr];
+    end
+
+    assign read_bits = {side_q, ram_rdata};
+  end else begin : g_whole
+    assign read_bits = ram_rdata;
   end
 
   // BYPASS
@@ -89,7 +105,7 @@ module sfx_fabric_ram_fifo #(
   end
 
   // OUTPUT STAGE
-  assign read_data = T'({side_q, ram_rdata});
+  assign read_data = T'(read_bits);
   assign out_push = read_q || (push && bypass);
   assign out_push_data = read_q ? read_data : push_data;
 

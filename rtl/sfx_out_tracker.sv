@@ -98,7 +98,9 @@ module sfx_out_tracker
 
   // INPUT EVENTS
   logic link_rsp_held;
-  link_msg_t link_rsp_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  link_msg_t link_rsp_q;  // the VC, state and poison are not read
+  /* verilator lint_on UNUSEDSIGNAL */
   logic link_dat_held;
   link_dat_t link_dat_q;
   logic [ENTRIES-1:0] ack_waiting;

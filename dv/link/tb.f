@@ -10,6 +10,7 @@ rtl/sfx_link_tx_if.sv
 rtl/sfx_link_crc16.sv
 rtl/sfx_link_txq.sv
 rtl/sfx_link_rxq.sv
+rtl/sfx_link_rxq_rows.sv
 rtl/sfx_link_tx_pack.sv
 rtl/sfx_link_tx_credit.sv
 rtl/sfx_link_tx_replay.sv
