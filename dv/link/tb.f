@@ -28,5 +28,6 @@ rtl/chk/sfx_link_tx_chk.sv
 rtl/chk/sfx_link_rx_chk.sv
 rtl/chk/sfx_link_txq_chk.sv
 rtl/chk/sfx_link_rxq_chk.sv
+rtl/chk/sfx_link_rxq_rows_chk.sv
 rtl/chk/sfx_link_switch_chk.sv
 rtl/chk/sfx_link_binds.sv

@@ -131,3 +131,20 @@ bind sfx_link_switch sfx_link_switch_chk #(
     .rx_dat_valid   (rx_dat_valid),
     .dat_unit       (dat_unit)
 );
+
+bind sfx_link_rxq_rows sfx_link_rxq_rows_chk #(
+    .DEPTH    (DEPTH),
+    .PTR_W    (PTR_W),
+    .SLOT_W   (SLOT_W),
+    .OUT_DEPTH(OUT_DEPTH),
+    .OUT_CNT_W(OUT_CNT_W)
+) u_rows_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .stored_rows(stored_rows),
+    .ram_wen    (ram_wen),
+    .issue      (issue),
+    .bypass     (bypass),
+    .inflight   (inflight),
+    .out_count  (out_count)
+);
