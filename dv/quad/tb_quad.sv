@@ -135,11 +135,36 @@ module tb_quad;
   int beat_trace = 0;  // prints every beat sent and received until it counts down to zero
   int phy_drop_low = 0;
 
+  // PHY LINK-UP AND RECEIVE NOISE
+  // +link_up_mode=0 raises phy_link_up at both ends in the first cycle after
+  // reset, 1 keeps it high through a platform reset, and 2 raises the lower
+  // socket's end in the first cycle and the other end only in the cycle in
+  // which the first beat from the lower end arrives there. While an end's
+  // phy_link_up is low or its bridge is in reset, its receive lanes carry
+  // random noise unless +phy_noise=0.
+  int link_up_mode = 0;
+  int phy_noise = 1;
+  bit late_up[SOCKETS][LINKS] = '{default: 0};  // end waits for the first beat to rise
+  logic rx_noise_valid[SOCKETS][LINKS];
+  logic [LANE_W-1:0] rx_noise_data[SOCKETS][LINKS];
+
+  always @(negedge clk)
+    for (int s = 0; s < SOCKETS; s++)
+    for (int l = 0; l < LINKS; l++) begin
+      rx_noise_valid[s][l] <= 1'($urandom);
+      for (int w = 0; w < LANE_W; w += 32) rx_noise_data[s][l][w+:32] <= $urandom;
+    end
+
   always_comb begin
     for (int s = 0; s < SOCKETS; s++)
     for (int l = 0; l < LINKS; l++) begin
-      rx_valid[s][l] = phy_out_valid[peer_of(s, l)][link_to(peer_of(s, l), s)];
-      rx_data[s][l*LANE_W+:LANE_W] = phy_out_data[peer_of(s, l)][link_to(peer_of(s, l), s)];
+      if (phy_noise != 0 && (link_up[s][l] !== 1'b1 || bridge_rst_n[s] !== 1'b1)) begin
+        rx_valid[s][l] = rx_noise_valid[s][l];
+        rx_data[s][l*LANE_W+:LANE_W] = rx_noise_data[s][l];
+      end else begin
+        rx_valid[s][l] = phy_out_valid[peer_of(s, l)][link_to(peer_of(s, l), s)];
+        rx_data[s][l*LANE_W+:LANE_W] = phy_out_data[peer_of(s, l)][link_to(peer_of(s, l), s)];
+      end
       pm_ack[s][l] = pair_ack[pair_of(s, peer_of(s, l))][s<peer_of(s, l)?0 : 1];
       wake[s][l] = pair_wake[pair_of(s, peer_of(s, l))][s<peer_of(s, l)?0 : 1];
     end
@@ -247,15 +272,25 @@ module tb_quad;
         end
       end
 
-      // The PHY is reset with the bridges and passes nothing while its link
-      // is down. A bridge's outputs in the first cycle of reset are not yet
-      // reset values, so nothing sent then may reach the peer.
+      // The PHY is reset with the bridges and passes nothing while either
+      // end is in reset or its link is down, an end that waits to rise on the
+      // first beat counting as up. A bridge's outputs in the first cycle of
+      // reset are not yet reset values, so nothing sent then may reach the peer.
       initial u_phy.down = 1;
 
       // +phy_drop_low makes the PHY drop what is sent while it reports
       // standby or sleep, the beat 1 of the acknowledgement cycle included.
       always @(negedge clk) u_phy.mute <= phy_drop_low != 0 && g_pair[pair_of(s, PEER)].u_power.state != PM_ACTIVE;
-      always @(negedge clk) u_phy.down <= link_up[s][l] !== 1'b1 || link_up[PEER][PEER_LINK] !== 1'b1;
+      always @(negedge clk)
+        u_phy.down <= bridge_rst_n[s] !== 1'b1 || bridge_rst_n[PEER] !== 1'b1 ||
+            (link_up[s][l] !== 1'b1 && !late_up[s][l]) || (link_up[PEER][PEER_LINK] !== 1'b1 && !late_up[PEER][PEER_LINK]);
+
+      // A late end rises so that it sees the first beat in its first cycle up.
+      always @(negedge clk)
+        if (late_up[PEER][PEER_LINK] && phy_out_valid[s][l] === 1'b1) begin
+          link_up[PEER][PEER_LINK] = 1'b1;
+          late_up[PEER][PEER_LINK] = 0;
+        end
 
       initial begin
         wait (ref_model != null);

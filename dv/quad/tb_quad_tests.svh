@@ -32,16 +32,19 @@ task automatic do_reset(input bit platform, input int cycles);
   rst_n = 0;
   for (int s = 0; s < SOCKETS; s++) begin
     fabric[s].reset();
-    link_up[s] = '0;
+    for (int l = 0; l < LINKS; l++) late_up[s][l] = 0;
+    link_up[s] = link_up_mode == 1 && platform ? '1 : '0;
   end
   if (platform) ref_model.reset_all();
   repeat (cycles) @(posedge clk);
   rst_n <= 1;
   fabric_run = 1;
 
-  // the PHYs train again after their reset
-  repeat (4) @(posedge clk);
-  for (int s = 0; s < SOCKETS; s++) link_up[s] = '1;
+  // phy_link_up is seen with the first rst_n high
+  for (int s = 0; s < SOCKETS; s++)
+    for (int l = 0; l < LINKS; l++)
+      if (link_up_mode == 2 && s > peer_of(s, l)) late_up[s][l] = 1;
+      else link_up[s][l] <= 1'b1;
 endtask
 
 // The filter clears its 2048 rows after reset and grants no link REQ credits
@@ -263,6 +266,8 @@ endtask
 `include "tb_quad_random.svh"
 `include "tb_quad_headers.svh"
 `include "tb_quad_link_fall.svh"
+`include "tb_quad_model.svh"
+`include "tb_quad_reset.svh"
 
 // TEST SELECTION
 // Every test body runs in an initial process of its own, started once
@@ -299,6 +304,8 @@ initial begin
   if ($value$plusargs("flit_trace=%d", flit_trace)) ;
   if ($value$plusargs("beat_trace=%d", beat_trace)) ;
   if ($value$plusargs("phy_drop_low=%d", phy_drop_low)) ;
+  if ($value$plusargs("link_up_mode=%d", link_up_mode)) ;
+  if ($value$plusargs("phy_noise=%d", phy_noise)) ;
   if (tb_phy_cfg::latency < 2 || tb_phy_cfg::latency + phy_spread > PHY_LATENCY_MAX)
     $fatal(1, "PHY latency out of range");
   tb_rng::seed(longint'(seed));
@@ -341,6 +348,9 @@ end
 `QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low"}, test_random_mix(test_cycles))
 `QUAD_TEST("random_bit_errors", test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))
-`QUAD_TEST("random_reset", test_random_reset(test_cycles))
+`QUAD_TESTS({"random_reset", "random_reset_late_up"}, test_random_reset(test_cycles))
+`QUAD_TESTS({"random_power", "random_power_drop_low"}, test_random_power(test_cycles))
 `QUAD_TEST("xsnp_three_holders_fall", test_xsnp_three_holders_fall())
 `QUAD_TEST("bi_three_holders_fall", test_bi_three_holders_fall())
+`QUAD_TEST("model_move_bypass", test_model_move_bypass())
+`QUAD_TESTS({"reset_first_cycle", "reset_first_cycle_up"}, test_reset_first_cycle(test_cycles))
