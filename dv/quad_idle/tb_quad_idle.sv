@@ -19,6 +19,9 @@ module tb_quad_idle;
   int seed = 1;
   int latency = 1;
   int stagger = 0;
+  int noise = 1;  // random receive lanes while an end's phy_link_up is low
+  int late_end = 0;  // end 1 rises in the cycle the first beat from end 0 arrives
+  int up_in_reset = 0;  // phy_link_up high through reset and in its first cycle
   int cycles = 6000;
   int errors = 0;
   int now = 0;
@@ -137,6 +140,16 @@ module tb_quad_idle;
   logic [LANES-1:0] line_data[PAIRS][2][MAX_LATENCY];
   logic low_acked[PAIRS][2];
   int entries[PAIRS][3];
+  bit beat_seen[PAIRS];  // end 1 has seen a beat from end 0
+  logic noise_valid[SOCKETS][LINKS];
+  logic [LANES-1:0] noise_data[SOCKETS][LINKS];
+
+  always @(negedge clk)
+    for (int s = 0; s < SOCKETS; s++)
+    for (int l = 0; l < LINKS; l++) begin
+      noise_valid[s][l] <= 1'($urandom);
+      for (int w = 0; w < LANES; w += 32) noise_data[s][l][w+:32] <= $urandom;
+    end
 
   function automatic logic [1:0] req_of(int p, int e);
     return pm_req[pair_socket[p][e]][2*pair_link[p][e]+:2];
@@ -173,24 +186,31 @@ module tb_quad_idle;
         l = pair_link[p][e];
         pm_ack[s][l] = rst_n && req_of(p, e) == state[p];
         wake[s][l] = power[p] == PHY_EXITING && req_of(p, e) == state[p];
-        link_up[s][l] = rst_n && now >= up_at[p];
-        rx_valid[s][l] = line_valid[p][1-e][latency-1];
-        rx_data[s][l*LANES+:LANES] = line_data[p][1-e][latency-1];
+        link_up[s][l] = (rst_n || up_in_reset != 0) && now >= up_at[p];
+        if (late_end != 0 && e == 1) link_up[s][l] = link_up[s][l] && (beat_seen[p] || line_valid[p][0][latency-1]);
+        if (noise != 0 && (!link_up[s][l] || !rst_n)) begin
+          rx_valid[s][l] = noise_valid[s][l];
+          rx_data[s][l*LANES+:LANES] = noise_data[s][l];
+        end else begin
+          rx_valid[s][l] = line_valid[p][1-e][latency-1];
+          rx_data[s][l*LANES+:LANES] = line_data[p][1-e][latency-1];
+        end
       end
     end
   end
 
-  // Beats travel while the PHY is not low, and the end that sends a beat
-  // after the PHY acknowledged its low state is in error.
+  // Beats travel while the PHY is not low and not in reset, and the end that
+  // sends a beat after the PHY acknowledged its low state is in error.
   always @(posedge clk) begin
     now <= now + 1;
+    for (int p = 0; p < PAIRS; p++) if (rst_n && line_valid[p][0][latency-1]) beat_seen[p] <= 1;
     for (int p = 0; p < PAIRS; p++) begin
       for (int e = 0; e < 2; e++) begin
         int s;
         int l;
         s = pair_socket[p][e];
         l = pair_link[p][e];
-        line_valid[p][e][0] <= tx_valid[s][l] && power[p] != PHY_LOW;
+        line_valid[p][e][0] <= rst_n && tx_valid[s][l] && power[p] != PHY_LOW;
         line_data[p][e][0]  <= tx_data[s][l*LANES+:LANES];
         for (int i = 1; i < MAX_LATENCY; i++) begin
           line_valid[p][e][i] <= line_valid[p][e][i-1];
@@ -252,11 +272,15 @@ module tb_quad_idle;
     void'($value$plusargs("latency=%d", latency));
     void'($value$plusargs("stagger=%d", stagger));
     void'($value$plusargs("cycles=%d", cycles));
+    void'($value$plusargs("noise=%d", noise));
+    void'($value$plusargs("late_end=%d", late_end));
+    void'($value$plusargs("up_in_reset=%d", up_in_reset));
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (latency < 1 || latency > MAX_LATENCY) $fatal(1, "latency must be 1 to %0d", MAX_LATENCY);
     void'($urandom(seed));
     for (int p = 0; p < PAIRS; p++) begin
-      up_at[p] = 8 + (stagger != 0 ? $urandom_range(0, 1500) : 0);
+      up_at[p] = up_in_reset != 0 ? 0 : 8 + (stagger != 0 ? $urandom_range(0, 1500) : 0);
+      beat_seen[p] = 0;
       entries[p] = '{0, 0, 0};
       for (int e = 0; e < 2; e++) begin
         low_acked[p][e] = 1'b0;
