@@ -37,6 +37,7 @@ task automatic drop_link(input int a, input int b);
   link_up[b][link_to(b, a)] = 1'b0;
   fall_cycle[a][link_to(a, b)] = tb_cfg::now;
   fall_cycle[b][link_to(b, a)] = tb_cfg::now;
+  ref_model.lose_link(a, b);
   $display("[%0d] link %0d-%0d falls", tb_cfg::now, a, b);
 endtask
 

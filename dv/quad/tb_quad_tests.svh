@@ -228,7 +228,7 @@ task automatic finish_test(input int drain_limit);
   for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
   check_link_credits();
   foreach (ref_model.value[line]) begin
-    if (!tb_decode(line, home) || ref_model.dirty_somewhere(line)) continue;
+    if (!tb_decode(line, home) || !ref_model.memory_known(line)) continue;
     if (fabric[int'(home)].home.read_memory(line) !== ref_model.value[line])
       tb_error($sformatf("line %h: memory at socket %0d differs from the last written value", line, home));
   end
