@@ -169,8 +169,10 @@ ends count beats from there. Because the beats of a flit are consecutive, the
 receiver also restarts its count in every cycle without a valid beat. A quad
 flit slot is two cycles.
 
-The bridge never sends a lone beat, but it may send a beat 1 in the cycle in
-which ``phy_pm_ack`` reports standby or sleep, and the PHY may drop that beat.
+The bridge never sends a lone beat while the link stays up, but it may send a
+beat 1 in the cycle in which ``phy_pm_ack`` reports standby or sleep, and the
+PHY may drop that beat. A fall of ``phy_link_up`` stops the transmitter in that
+cycle, also between the two beats of a flit, and the PHY drops the lone beat 0.
 Beats sent before the entry can still arrive after ``phy_pm_ack`` has reported
 it, also at an end that has already returned ``phy_pm_req`` to PM_ACTIVE for an
 exit. The receiver drops every beat from that acknowledgement up to the first

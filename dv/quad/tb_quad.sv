@@ -251,6 +251,7 @@ module tb_quad;
       ) u_mon (
           .clk  (clk),
           .rst_n(bridge_rst_n[s]),
+          .link_up(link_up[s][l]),
           .valid(tx_valid[s][l]),
           .flit (tx_data[s][l*LANE_W+:LANE_W])
       );

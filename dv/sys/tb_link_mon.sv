@@ -7,6 +7,7 @@ module tb_link_mon
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    link_up,  // phy_link_up of the sending end
     input logic                    valid,
     input logic [FLIT_W/BEATS-1:0] flit
 );
@@ -140,7 +141,8 @@ module tb_link_mon
   endfunction
 
   // The first valid beat after reset is beat 0, and a flit's beats come on
-  // consecutive cycles.
+  // consecutive cycles. A fall of phy_link_up may cut a flit after its first
+  // beat, and the PHY drops that lone beat.
   always @(posedge clk) begin
     if (!rst_n) begin
       clear();
@@ -151,6 +153,8 @@ module tb_link_mon
         assembled[beat*LANE_W+:LANE_W] = flit;
         beat = (beat + 1) % BEATS;
         if (beat == 0) take(assembled);
+      end else if (beat != 0 && link_up !== 1'b1) begin
+        beat = 0;
       end else if (beat != 0) begin
         if (lone_beats == 0) tb_error($sformatf("%s: beat %0d of a flit missing", NAME, beat));
         lone_beats++;

@@ -215,6 +215,7 @@ module tb_sys;
   tb_link_mon #(.NAME("link 0->1")) u_mon01 (
       .clk(clk),
       .rst_n(rst_n),
+      .link_up(link_up[0]),
       .valid(tx_valid[0]),
       .flit(tx_data[0])
   );
@@ -222,6 +223,7 @@ module tb_sys;
   tb_link_mon #(.NAME("link 1->0")) u_mon10 (
       .clk(clk),
       .rst_n(rst_n),
+      .link_up(link_up[1]),
       .valid(tx_valid[1]),
       .flit(tx_data[1])
   );
