@@ -319,7 +319,7 @@ module sfx_export_contexts
           end
           // Holders behind a link that went down answer poisoned, each on its
           // own, and the live holders are still waited for. A snoop to such a
-          // holder is withdrawn from the link port even while stalled.
+          // holder is withdrawn, and the link port drops it if already taken.
           for (int j = 0; j < PRESENCE_W; j++) begin
             if (remote_down[j] && (ctx_q[c].send_mask[j] || ctx_d[c].owed[j])) begin
               ctx_d[c].send_mask[j] = 1'b0;

@@ -53,6 +53,8 @@ module sfx_export_filter_port
   ctx_sel_t                         pick_sel;
   logic                             pick_write;
   logic                             pick_lookup;
+  logic                             fresh;
+  logic                             fresh_lookup;
   logic                             load;
 
   logic                             req_valid_q;
@@ -84,11 +86,17 @@ module sfx_export_filter_port
   // those reads' self-snoops.
   assign pick_lookup = !pick_write && pick_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES) && lookup_room;
 
+  // A snoop accepted while nothing else waits for the port goes to the
+  // filter in the cycle after its acceptance, which saves the pick cycle on
+  // the read path.
+  assign fresh = side.fresh_sel[CTX_W] && !pick_sel[CTX_W];
+  assign fresh_lookup = side.fresh_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES) && lookup_room;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_valid_q <= 1'b0;
     end else if (load) begin
-      req_valid_q <= pick_sel[CTX_W];
+      req_valid_q <= pick_sel[CTX_W] || fresh;
     end
   end
 
@@ -107,6 +115,14 @@ module sfx_export_filter_port
       req_entry_q.owner_valid <= pick_ctx.owner_valid && pick_ctx.sent_mask == '0;
       req_entry_q.owner       <= pick_ctx.owner;
       req_entry_q.nru         <= 1'b1;
+      if (fresh) begin
+        req_write_q  <= 1'b0;
+        req_lookup_q <= fresh_lookup;
+        req_ctx_q    <= side.fresh_sel[CTX_W-1:0];
+        req_addr_q   <= side.fresh_addr;
+        req_way_q    <= '0;
+        req_pin_q    <= pin_of(side.fresh_sel[CTX_W-1:0]);
+      end
     end
   end
 

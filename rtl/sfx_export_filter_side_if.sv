@@ -8,28 +8,32 @@ interface sfx_export_filter_side_if #(
   localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES);
 
   // CONTEXTS TO PORT
-  ctx_sel_t                          lookup_sel;
-  ctx_sel_t                          write_sel;
-  logic       [EVICTION_ENTRIES-1:0] evict_free;
-  logic       [EVICTION_ENTRIES-1:0] evict_active;
-  logic       [EVICTION_ENTRIES-1:0] evict_lent;
-  line_addr_t                        evict_addr                            [EVICTION_ENTRIES];
+  ctx_sel_t lookup_sel;
+  ctx_sel_t write_sel;
+  ctx_sel_t fresh_sel;  // snoop accepted this cycle for the filter
+  line_addr_t fresh_addr;
+  logic [EVICTION_ENTRIES-1:0] evict_free;
+  logic [EVICTION_ENTRIES-1:0] evict_active;
+  logic [EVICTION_ENTRIES-1:0] evict_lent;
+  line_addr_t evict_addr[EVICTION_ENTRIES];
 
   // PORT TO CONTEXTS
-  logic                              accept;
-  logic                              write;
-  logic                              lookup;  // FOP_LOOKUP, else FOP_CHECK
-  ctx_sel_t                          sel;
-  logic                              rsp_mine;
-  logic       [           CTX_W-1:0] rsp_ctx;
-  logic                              rsp_evict_match;
-  logic       [   EVICT_INDEX_W-1:0] rsp_evict_index;
-  presence_t                         rsp_holders;
-  logic                              evict_create;
+  logic accept;
+  logic write;
+  logic lookup;  // FOP_LOOKUP, else FOP_CHECK
+  ctx_sel_t sel;
+  logic rsp_mine;
+  logic [CTX_W-1:0] rsp_ctx;
+  logic rsp_evict_match;
+  logic [EVICT_INDEX_W-1:0] rsp_evict_index;
+  presence_t rsp_holders;
+  logic evict_create;
 
   modport contexts(
       output lookup_sel,
       output write_sel,
+      output fresh_sel,
+      output fresh_addr,
       output evict_free,
       output evict_active,
       output evict_lent,
@@ -49,6 +53,8 @@ interface sfx_export_filter_side_if #(
   modport port(
       input lookup_sel,
       input write_sel,
+      input fresh_sel,
+      input fresh_addr,
       input evict_free,
       input evict_active,
       input evict_lent,

@@ -9,6 +9,7 @@ module sfx_export_link_port
     input logic clk,
     input logic rst_n,
     input socket_t socket_id,
+    input logic [MAX_SOCKETS-1:0] socket_usable,
     sfx_export_ctx_if.reader ctx,
     sfx_export_link_side_if.port side,
     sfx_stream_if.src link_snp,
@@ -28,22 +29,24 @@ module sfx_export_link_port
   // ---------------------------------------------------------------------------
   // SNOOPS
   // ---------------------------------------------------------------------------
+  // The snoop is picked into an output register, and a context or eviction
+  // entry counts its snoop as sent when the register takes it. A registered
+  // snoop to a socket whose link went down is dropped, because its sender has
+  // already stopped waiting for the answer.
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t snoop_ctx;
+  ctx_t      snoop_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic evict_snoop_hold_q;  // a stalled back-invalidation keeps the port
+  link_msg_t snoop_pick;
+  logic      snoop_load;
+  logic      out_valid_q;
+  link_msg_t out_q;
+  logic      out_live;
 
+  assign out_live         = out_valid_q && socket_usable[out_q.socket];
+  assign snoop_load       = !out_live || link_snp.ready;
   assign side.snoop_index = side.snoop_sel[CTX_W-1:0];
   assign snoop_ctx        = ctx.ctx[side.snoop_index];
-  assign side.snoop_valid = side.snoop_sel[CTX_W] && !evict_snoop_hold_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evict_snoop_hold_q <= 1'b0;
-    end else begin
-      evict_snoop_hold_q <= !side.snoop_valid && side.evict_snoop_valid && !link_snp.ready;
-    end
-  end
+  assign side.snoop_valid = side.snoop_sel[CTX_W] && snoop_load;
 
   always_comb begin
     side.snoop_remote = '0;
@@ -54,25 +57,42 @@ module sfx_export_link_port
     end
   end
 
+  // context snoops ahead of back-invalidations
   always_comb begin
-    link_snp.valid = side.snoop_valid || side.evict_snoop_valid;
-    link_snp.data  = side.evict_snoop;
-    if (side.snoop_valid) begin
-      link_snp.data.socket = holder_socket(side.snoop_remote, socket_id);
-      link_snp.data.vc = VC_SNP;
-      link_snp.data.op = (snoop_ctx.op == FSNP_INV) ? OP_W'(LSNP_INV) : OP_W'(LSNP_SHARED);
-      link_snp.data.addr = snoop_ctx.addr;
-      link_snp.data.src_tag = (side.snoop_index < CTX_W'(IN_ENTRIES)) ?
+    snoop_pick = side.evict_snoop;
+    if (side.snoop_sel[CTX_W]) begin
+      snoop_pick.socket = holder_socket(side.snoop_remote, socket_id);
+      snoop_pick.vc = VC_SNP;
+      snoop_pick.op = (snoop_ctx.op == FSNP_INV) ? OP_W'(LSNP_INV) : OP_W'(LSNP_SHARED);
+      snoop_pick.addr = snoop_ctx.addr;
+      snoop_pick.src_tag = (side.snoop_index < CTX_W'(IN_ENTRIES)) ?
       '{space: TAG_IN, index: ENTRY_W'(side.snoop_index)}
       :
       '{space: TAG_SNP, index: ENTRY_W'(side.snoop_index - CTX_W'(IN_ENTRIES))};
-      link_snp.data.dst_tag = '0;
-      link_snp.data.state = '0;
-      link_snp.data.poison = 1'b0;
+      snoop_pick.dst_tag = '0;
+      snoop_pick.state = '0;
+      snoop_pick.poison = 1'b0;
     end
   end
 
-  assign side.evict_snoop_ready = !side.snoop_valid && link_snp.ready;
+  assign side.evict_snoop_ready = !side.snoop_sel[CTX_W] && snoop_load;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (snoop_load) begin
+      out_valid_q <= side.snoop_sel[CTX_W] || side.evict_snoop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snoop_load) begin
+      out_q <= snoop_pick;
+    end
+  end
+
+  assign link_snp.valid = out_live;
+  assign link_snp.data  = out_q;
 
   // ---------------------------------------------------------------------------
   // RESPONSES FROM THE HOLDERS

@@ -10,7 +10,7 @@ interface sfx_export_link_side_if;
 
   // PORT TO CONTEXTS
   logic                     evict_snoop_ready;
-  logic                     snoop_valid;  // a context snoop holds the link port
+  logic                     snoop_valid;  // a context snoop taken into the output register
   logic      [   CTX_W-1:0] snoop_index;
   logic      [SOCKET_W-1:0] snoop_remote;
   logic                     rsp_valid;  // holder response for a context

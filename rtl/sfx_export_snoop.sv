@@ -114,6 +114,34 @@ module sfx_export_snoop
   end
 
   // ---------------------------------------------------------------------------
+  // LINK DATA INPUT
+  // ---------------------------------------------------------------------------
+  // Holder data is registered on entry, which keeps the link input out of the
+  // eviction entries, the data buffer and the error strobes.
+  sfx_stream_if #(
+      .T(link_dat_t)
+  ) link_dat_q (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign link_dat_in.ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_dat_q.valid <= 1'b0;
+    end else begin
+      link_dat_q.valid <= link_dat_in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_dat_in.valid) begin
+      link_dat_q.data <= link_dat_in.data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // EVICTIONS AND DATA
   // ---------------------------------------------------------------------------
   logic                              evict_create;
@@ -164,9 +192,9 @@ module sfx_export_snoop
   tag_t                              link_dat_tag;
 
   assign fab_rsp_in.ready = 1'b1;
-  assign link_dat_tag     = link_dat_in.data.tag;
+  assign link_dat_tag     = link_dat_q.data.tag;
   assign evict_rsp_valid  = link_rsp_in.valid && link_rsp_in.data.dst_tag.space == TAG_EVICT;
-  assign evict_data_valid = link_dat_in.valid && link_dat_tag.space == TAG_EVICT;
+  assign evict_data_valid = link_dat_q.valid && link_dat_tag.space == TAG_EVICT;
 
   sfx_export_evict #(
       .SOCKETS         (SOCKETS),
@@ -200,7 +228,7 @@ module sfx_export_snoop
       .rsp            (link_rsp_in.data),
       .rsp_ok         (evict_rsp_ok),
       .data_valid     (evict_data_valid),
-      .data           (link_dat_in.data),
+      .data           (link_dat_q.data),
       .data_ok        (evict_data_ok),
       .wb_req_valid   (fab_req_out.valid),
       .wb_req_ready   (fab_req_out.ready),
@@ -235,8 +263,8 @@ module sfx_export_snoop
       .rst_n      (rst_n),
       .write_valid(buffer_write),
       .write_line (buffer_line),
-      .write_beat (link_dat_in.data.beat),
-      .write_data (link_dat_in.data.data),
+      .write_beat (link_dat_q.data.beat),
+      .write_data (link_dat_q.data.data),
       .job_valid  (job_valid),
       .job_ready  (job_ready),
       .job_line   (job_line),
@@ -307,9 +335,11 @@ module sfx_export_snoop
   end
 
   logic [CONTEXTS-1:0] filter_held;
-  ctx_sel_t answer_sel;
+  ctx_sel_t answer_pick;
+  ctx_sel_t answer_sel;  // offered this cycle, picked in the last one
   ctx_sel_t data_sel;
-  ctx_sel_t report_sel;
+  ctx_sel_t report_pick;
+  ctx_sel_t report_sel;  // offered this cycle, picked in the last one
   ctx_sel_t evict_pick;
   ctx_sel_t evict_sel;  // served this cycle, picked in the last one
   ctx_sel_t foreign_free_sel;
@@ -333,9 +363,13 @@ module sfx_export_snoop
   assign filter_side.lookup_sel = rotate(want_lookup & ~filter_held, pointer_q[PORT_FILTER]);
   assign filter_side.write_sel = rotate(want_write & ~filter_held, pointer_q[PORT_FILTER]);
   assign link_side.snoop_sel = rotate(want_snoop, pointer_q[PORT_SNOOP]);
-  assign answer_sel = rotate(want_answer, pointer_q[PORT_ANSWER]);
+  assign answer_pick = rotate(
+      want_answer & ~decode(answer_sel[CTX_W], answer_sel[CTX_W-1:0]), pointer_q[PORT_ANSWER]
+  );
   assign data_sel = rotate(want_data, pointer_q[PORT_DATA]);
-  assign report_sel = rotate(want_report, pointer_q[PORT_REPORT]);
+  assign report_pick = rotate(
+      want_report & ~decode(report_sel[CTX_W], report_sel[CTX_W-1:0]), pointer_q[PORT_REPORT]
+  );
   assign evict_pick = lowest(want_evict & ~decode(evict_sel[CTX_W], evict_sel[CTX_W-1:0]));
   assign foreign_free_sel = lowest(is_free & {{FOREIGN_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
 
@@ -350,6 +384,23 @@ module sfx_export_snoop
     end
   end
 
+  // The home-agent answer and the self-snoop report are picked the same way,
+  // so the fabric ports are driven from a registered index. A context stays
+  // in its state until served, and a stalled pick is held.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_sel <= '0;
+      report_sel <= '0;
+    end else begin
+      if (!answer_sel[CTX_W] || fab_rsp_out.ready) begin
+        answer_sel <= answer_pick;
+      end
+      if (!report_sel[CTX_W] || self_snoop_done.ready) begin
+        report_sel <= report_pick;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // ACCEPTANCE
   // ---------------------------------------------------------------------------
@@ -358,11 +409,14 @@ module sfx_export_snoop
   logic [CTX_W:0] accept_ctx;  // found flag of the foreign selection unused
   /* verilator lint_on UNUSEDSIGNAL */
   logic           accept_self_ok;
+  logic           accept_fresh;  // goes to the filter port at once
 
   assign accept_self_ok = fab_snp_in.data.req_txn.space == TAG_IN &&
                           ctx_q[CTX_W'(fab_snp_in.data.req_txn.index)].state == CX_FREE;
   assign fab_snp_in.ready = rst_n && (fab_snp_in.data.self_snoop ? 1'b1 : foreign_free_sel[CTX_W]);
   assign accept = fab_snp_in.valid && fab_snp_in.ready;
+  assign accept_fresh = accept && filter_ready && !cfg.isolated &&
+                        (!fab_snp_in.data.self_snoop || accept_self_ok);
   assign accept_ctx = fab_snp_in.data.self_snoop ? {1'b1, CTX_W'(fab_snp_in.data.req_txn.index)} :
                       foreign_free_sel;
 
@@ -380,6 +434,8 @@ module sfx_export_snoop
   logic                          rsp_evict_match;
   logic      [EVICT_INDEX_W-1:0] rsp_evict_index;
 
+  assign filter_side.fresh_sel    = {accept_fresh, accept_ctx[CTX_W-1:0]};
+  assign filter_side.fresh_addr   = fab_snp_in.data.addr;
   assign filter_side.evict_free   = evict_free_vec;
   assign filter_side.evict_active = evict_active;
   assign filter_side.evict_lent   = evict_lent;
@@ -437,11 +493,12 @@ module sfx_export_snoop
       .clk            (clk),
       .rst_n          (rst_n),
       .socket_id      (cfg.socket_id),
+      .socket_usable  (socket_usable),
       .ctx            (ctx_view.reader),
       .side           (link_side.port),
       .link_snp       (link_snp),
       .link_rsp_in    (link_rsp_in),
-      .link_dat_in    (link_dat_in),
+      .link_dat_in    (link_dat_q),
       .self_snoop_data(self_snoop_data)
   );
 
@@ -488,7 +545,7 @@ module sfx_export_snoop
   always_comb begin
     granted[PORT_FILTER]       = filter_accept;
     granted_index[PORT_FILTER] = filter_sel[CTX_W-1:0];
-    granted[PORT_SNOOP]        = ctx_snoop && link_snp.ready;
+    granted[PORT_SNOOP]        = ctx_snoop;
     granted_index[PORT_SNOOP]  = snoop_index;
     granted[PORT_ANSWER]       = answer_sel[CTX_W] && fab_rsp_out.ready;
     granted_index[PORT_ANSWER] = answer_sel[CTX_W-1:0];
@@ -497,7 +554,6 @@ module sfx_export_snoop
     granted[PORT_REPORT]       = report_sel[CTX_W] && self_snoop_done.ready;
     granted_index[PORT_REPORT] = report_sel[CTX_W-1:0];
     stalled                    = '0;
-    stalled[PORT_SNOOP]        = ctx_snoop && !link_snp.ready;
     stalled[PORT_ANSWER]       = answer_sel[CTX_W] && !fab_rsp_out.ready;
     stalled[PORT_REPORT]       = report_sel[CTX_W] && !self_snoop_done.ready;
   end
@@ -550,7 +606,7 @@ module sfx_export_snoop
       .filter_entry   (filter.rsp_entry),
       .evict_sel      (evict_sel),
       .evict_take     (evict_take),
-      .snoop_grant    (ctx_snoop && link_snp.ready),
+      .snoop_grant    (ctx_snoop),
       .snoop_index    (snoop_index),
       .snoop_remote   (snoop_remote),
       .link_rsp_valid (rsp_ctx_valid),
@@ -558,7 +614,7 @@ module sfx_export_snoop
       .link_rsp       (link_rsp_in.data),
       .link_dat_valid (dat_ctx_valid),
       .link_dat_index (dat_ctx_index),
-      .link_dat       (link_dat_in.data),
+      .link_dat       (link_dat_q.data),
       .self_data_valid(self_data_valid),
       .self_data_index(self_data_index),
       .self_data      (self_snoop_data.data),
@@ -610,30 +666,43 @@ module sfx_export_snoop
   // ---------------------------------------------------------------------------
   // ERRORS
   // ---------------------------------------------------------------------------
+  err_event_t err_d[ERR_EVENTS];
+
   always_comb begin
     for (int e = 0; e < ERR_EVENTS; e++) begin
-      err[e]        = '0;
-      err[e].code   = ERR_NO_ENTRY;
-      err[e].source = SRC_EXPORT;
+      err_d[e]        = '0;
+      err_d[e].code   = ERR_NO_ENTRY;
+      err_d[e].source = SRC_EXPORT;
     end
 
     // unmatched link response
-    err[0].valid = link_rsp_in.valid && !rsp_ctx_valid && !evict_rsp_ok;
-    err[0].addr  = link_rsp_in.data.addr;
+    err_d[0].valid = link_rsp_in.valid && !rsp_ctx_valid && !evict_rsp_ok;
+    err_d[0].addr  = link_rsp_in.data.addr;
 
     // unmatched link data
-    err[1].valid = link_dat_in.valid && !dat_ctx_valid && !evict_data_ok;
+    err_d[1].valid = link_dat_q.valid && !dat_ctx_valid && !evict_data_ok;
 
     // unmatched self-snoop data
-    err[2].valid = self_snoop_data.valid && !self_data_valid;
+    err_d[2].valid = self_snoop_data.valid && !self_data_valid;
 
     // unmatched fabric response
-    err[3].valid = fab_rsp_in.valid && !evict_go_ok && !cfg.isolated;
-    err[3].addr  = fab_rsp_in.data.addr;
+    err_d[3].valid = fab_rsp_in.valid && !evict_go_ok && !cfg.isolated;
+    err_d[3].addr  = fab_rsp_in.data.addr;
 
     // self-snoop with no matching entry
-    err[4].valid = accept && fab_snp_in.data.self_snoop && !accept_self_ok;
-    err[4].addr  = fab_snp_in.data.addr;
+    err_d[4].valid = accept && fab_snp_in.data.self_snoop && !accept_self_ok;
+    err_d[4].addr  = fab_snp_in.data.addr;
+  end
+
+  // each strobe leaves the unit from a flop, the configuration block counts it a cycle later
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ERR_EVENTS; e++) begin
+      if (!rst_n) begin
+        err[e] <= '0;
+      end else begin
+        err[e] <= err_d[e];
+      end
+    end
   end
 
 endmodule
