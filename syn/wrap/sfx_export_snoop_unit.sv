@@ -5,16 +5,17 @@ module sfx_export_snoop_unit
     parameter  int SOCKETS          = 2,
     parameter  int FOREIGN_ENTRIES  = XSNP_ENTRIES,
     parameter  int EVICTION_ENTRIES = EVICT_ENTRIES,
-    localparam int LINKS            = SOCKETS - 1
+    localparam int LINKS            = SOCKETS - 1,
+    localparam int ERR_EVENTS       = 5
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-           sfx_cfg_if.user                     cfg,
-    input  logic                   [LINKS-1:0] link_usable,
-    input  logic                               filter_ready,
-           sfx_filter_if.client                filter,
-           sfx_search_if.responder             search,
-    output err_event_t                         err,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           sfx_cfg_if.user                          cfg,
+    input  logic                   [     LINKS-1:0] link_usable,
+    input  logic                                    filter_ready,
+           sfx_filter_if.client                     filter,
+           sfx_search_if.responder                  search,
+    output err_event_t             [ERR_EVENTS-1:0] err,
 
     input logic fab_snp_in_valid,
     input fab_snp_t fab_snp_in_data,
@@ -141,6 +142,12 @@ module sfx_export_snoop_unit
   assign self_snoop_data.data = self_snoop_data_data;
   assign self_snoop_data_ready = self_snoop_data.ready;
 
+  err_event_t err_events[ERR_EVENTS];
+
+  for (genvar e = 0; e < ERR_EVENTS; e++) begin : g_err
+    assign err[e] = err_events[e];
+  end
+
   sfx_export_snoop #(
       .SOCKETS         (SOCKETS),
       .FOREIGN_ENTRIES (FOREIGN_ENTRIES),
@@ -163,7 +170,7 @@ module sfx_export_snoop_unit
       .self_snoop_data(self_snoop_data.dst),
       .filter(filter),
       .search(search),
-      .err(err)
+      .err(err_events)
   );
 
 endmodule
