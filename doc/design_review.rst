@@ -5,8 +5,9 @@ The architecture was reviewed before any design work by working concrete cases
 through it, and reviewed a second time before the RTL was written. Every
 finding below was shown with a failing case and has been fixed in the
 architecture and in the interface specification. DR rows come from the first
-review and SR rows from the second. RR rows come from a later reading of the
-RTL, its documents and its test lists, and were fixed in the RTL.
+review and SR rows from the second. RR rows come from later readings of the
+RTL, its documents and its test lists, and from the random soak. The status
+column says where a fix is still missing.
 
 The covering tests are those of ``make test`` unless another target is named.
 Their status is that of the last run of ``make test``, ``make model``, ``make formal`` and ``make synth``. A failing test stays listed as a known issue in its ``tests.txt``.
@@ -308,3 +309,50 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        eviction-tagged data goes to the sink as well.
      - ``inbound/isolated_sink_full``, ``inbound/isolated_evict_data``
      - pass
+   * - RR-14
+     - Quad: an export snoop or eviction waits for three holders and the link
+       of one falls. The entry cleared its whole pending count, answered the
+       home agent before the two live holders, and a late live answer then
+       ended the next snoop or eviction that took the entry.
+     - critical
+     - Each context and eviction entry keeps one owed-answer bit per holder
+       socket. A fallen link clears and poisons its own bit, an answer is
+       taken only from a socket whose bit is set, and the entry frees with
+       nothing owed. The bound checker asserts that no answer comes from a
+       socket that owes none.
+     - ``quad/xsnp_three_holders_fall``, ``quad/bi_three_holders_fall``
+     - xsnp pass, bi known
+   * - RR-15
+     - A link falls while the inbound data queue toward it is full. The data
+       flit at the head of the queue waited for the dead link for good, its
+       entry never freed and every later data job stalled behind it.
+     - critical
+     - A data flit for a lost socket is dropped at the head of the queue and
+       counts as sent, so the entry moves to the CompAck table, which sends
+       the CompAck to the home agent and frees. A checker bound says an entry
+       waiting on a dead link frees within 1024 cycles.
+     - ``inbound/link_down_dat_full``, ``sys/link_down_send_full``
+     - inbound pass, sys known
+   * - RR-16
+     - ``make elab`` flattened the design before its checks, so a net with a
+       driver in each of two modules (the filter client ports of RR-11) passed.
+     - major
+     - Elaboration keeps the hierarchy as the flow does and runs the undriven
+       and multiply driven checks on every module before it flattens. A copy
+       with a planted second driver on an interface signal fails with the net
+       named.
+     - ``make elab``
+     - pass
+   * - RR-17
+     - The specification did not say what the bridge does with PHY beats while
+       ``phy_link_up`` is low or in the first cycle after a reset, so the quad
+       testbench held ``phy_link_up`` low for 4 cycles. Nor did it allow a
+       fall of ``phy_link_up`` to cut a quad flit after its first beat.
+     - minor
+     - The PHY parallel interface section gives both rules. Both testbenches
+       drive noise while the lanes must be ignored and raise ``phy_link_up``
+       as early as the rule allows.
+     - ``sys/reset_bridge_alone_0``, ``quad/reset_first_cycle``,
+       ``quad/reset_first_cycle_up``, ``quad/random_reset_late_up``
+     - pass
+

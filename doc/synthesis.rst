@@ -178,97 +178,94 @@ run was not recorded, the commit that added the figure is given instead.
 Size of each unit
 ~~~~~~~~~~~~~~~~~
 
-The ``make size`` run took 6 minutes. Its duo total is 3.6 times the plan's
-estimate of about 150,000 cells.
+The latest ``make size`` ran on commit 663e677. The earlier figures are those
+of commit 8071941. The duo total is 3.3 times the plan's estimate of about
+150,000 cells.
 
-==========================  =======  ======  ==========  =============  =======
-unit                        cells    flops   array bits  target         commit
-==========================  =======  ======  ==========  =============  =======
-``sfx_in_tracker``          159,759  18,780  17,748      ``make size``  8071941
-``sfx_export_snoop``        118,194  13,301  4,943       ``make size``  8071941
-``sfx_out_tracker``         88,378   11,215  4,460       ``make size``  8071941
-``sfx_sharer_filter``       73,726   8,197   6,604       ``make size``  8071941
-``sfx_link`` (one link)     47,041   16,341  13,828      ``make size``  8071941
-``sfx_fabric_port``         36,938   16,385  15,040      ``make size``  8071941
-``sfx_cfg``                 8,134    2,050   568         ``make size``  8071941
-``sfx_power_mgr``           3,633    135     0           ``make size``  8071941
-``sfx_link_switch``         470      10      6           ``make size``  8071941
-``sfx_duo`` total           536,279  86,414  63,197      ``make size``  8071941
-==========================  =======  ======  ==========  =============  =======
+==========================  =======  ======  ==========  =======  ================
+unit                        cells    flops   array bits  commit   cells on 8071941
+==========================  =======  ======  ==========  =======  ================
+``sfx_in_tracker``          167,040  19,157  17,812      663e677  159,759
+``sfx_export_snoop``        121,769  13,891  4,879       663e677  118,194
+``sfx_out_tracker``         91,049   11,550  4,460       663e677  88,378
+``sfx_sharer_filter``       57,280   5,378   2,884       663e677  73,726
+``sfx_link`` (one link)     32,339   8,211   5,804       663e677  47,041
+``sfx_fabric_port``         17,827   6,627   5,280       663e677  36,938
+``sfx_cfg``                 8,134    2,050   568         663e677  8,134
+``sfx_power_mgr``           3,633    135     0           663e677  3,633
+``sfx_link_switch``         470      10      6           663e677  470
+``sfx_duo`` total           499,547  67,009  41,693      663e677  536,279
+==========================  =======  ======  ==========  =======  ================
 
 The largest parts in the same run are these:
 
-==============================  ======  ================================================
-module                          cells   main contents
-==============================  ======  ================================================
-``sfx_in_req_entries``          67,650  inbound entry state, 8,112 array bits
-``sfx_filter_pin_table``        62,931  pin slots, 5,520 array bits
-``sfx_export_snoop`` own logic  52,698  the 80 snoop contexts and their next-state logic
-``sfx_link_rx``                 33,474  receive queues, 11,868 array bits
-``sfx_fabric_ram_fifo`` (2)     22,588  10,960 array bits, below the macro limit
-``sfx_export_evict``            20,714  eviction entries
-``sfx_out_entry_ctrl``          20,407  next state of the 64 outbound entries
-==============================  ======  ================================================
+==================================  ======  ===================================================
+module                              cells   main contents
+==================================  ======  ===================================================
+``sfx_in_req_entries``              74,238  inbound entry state and the registered port picks
+``sfx_filter_pin_table``            46,540  slot set and way flops for the probe, pointer selects
+``sfx_export_contexts``             35,465  the 80 snoop contexts and their next-state logic
+``sfx_out_entry_ctrl``              22,387  next state of the 64 outbound entries
+``sfx_export_snoop`` own logic      21,118  port picks and registered ports
+``sfx_in_ack_table``                20,047  the CompAck table, compared by the line CAM
+``sfx_export_evict``                20,195  eviction entries
+==================================  ======  ===================================================
 
-The inbound request entries and the pin table are kept in flops, not in
-``sfx_ram_1r1w``. An inbound entry field is read by up to three ports in one
-cycle, each at the entry it picks in that cycle, and a 1R1W RAM would need the
-pick a cycle ahead and a copy per reader. Only the free entry is picked ahead
-so far. The pin table reads two slots and writes two slots in one cycle, and a
-move reads and writes in the cycle it is accepted. The export snoop engine's
-loaded fields are each read by several ports, and the outbound tracker's CAM
-fields by every entry each cycle, so they stay in flops as well.
+The link receive queues above 4,096 bits write the headers of one flit as one
+row of a ``sfx_ram_1r1w`` macro, and the fabric port's RAM FIFOs above that
+limit keep whole entries in the macro. The pin table keeps each pin's set, way
+and tag in a 128-row record RAM, and a move swaps two slot pointers instead of
+copying a slot. The inbound request entries and the export snoop contexts are
+still in flops. Their fields are read by several ports, each at the entry it
+picks, so a ``sfx_ram_1r1w`` would need a copy per reader or a port pick one
+more cycle ahead.
 
 Timing of each unit
 ~~~~~~~~~~~~~~~~~~~
 
 Each unit was run alone as ``syn/run_synth.sh synth syn/config_<unit>.mk``,
-the script of ``make synth`` with a unit config, with ``NUM_CORES=2``. Slack
-is before placement, at WC for setup and at BC for hold, data pins only.
+the script of ``make synth`` with a unit config. Slack is before placement, at
+WC for setup and at BC for hold, data pins only. The unit tops of the
+outbound tracker, the inbound tracker and the export snoop engine did not
+elaborate after the per-condition error ports were added, until their
+wrappers were given the same ports, so the older rows of those units came
+from RTL before that change.
 
-=====================  =======  ==========  ========  =======  =======  ======================================
+=====================  =======  ==========  ========  =======  =======  =======
 unit                   cells    area (um²)  setup     hold     failing  commit
                                             WC (ps)   BC (ps)  setup
-=====================  =======  ==========  ========  =======  =======  ======================================
-``sfx_out_tracker``    106,056  14,090      -151.1    +5.1     8        not recorded, added in a788c7b
-``sfx_sharer_filter``  58,950   61,839      -116.6    +20.0    16       not recorded, added in a788c7b
-``sfx_in_tracker``     184,550  24,554      -460.4    +15.3    5,817    04f659c
-``sfx_export_snoop``   150,875  18,660      -294.6    -12.8    1,514    not recorded, added in 5e87ef7
-``sfx_link_tx``        19,728   3,753       +235.2    +10.5    0        not recorded, added in e0ae9af
-``sfx_link_rx``        71,988   10,020      +464.5    +23.7    0        not recorded, added in e04522e
-=====================  =======  ==========  ========  =======  =======  ======================================
+=====================  =======  ==========  ========  =======  =======  =======
+``sfx_out_tracker``    109,215  14,500      +160.1    +16.8    0        59f1a0b
+``sfx_sharer_filter``  67,918   62,683      +95.0     +16.0    0        c4dbfbf
+``sfx_in_tracker``     187,052  24,754      -51.6     +5.1     127      8221d73
+``sfx_export_snoop``   152,913  18,919      -108.2    -2.0     1,175    094d115
+``sfx_link_tx``        19,616   not given   +119.5    +10.5    0        59f1a0b
+``sfx_link_rx``        31,264   6,208       +370.0    +7.5     0        59f1a0b
+=====================  =======  ==========  ========  =======  =======  =======
 
-The export snoop run predates the registered filter request of that engine.
-Its 256 failing hold endpoints are ``link_dat_in`` bits that go straight to
-the data buffer macros' write data pins (-12.8 ps). They are left to hold
-repair after placement, which has not been run for this unit. The failing
-setup groups are these:
+The filter run predates the pin table's record RAM (commit 837504c), which has
+not been timed. Its new paths run from the client pins through the slot
+pointer select into the record RAM read address. The failing groups are
+these:
 
 =============  ======  =========  =====================================================================
 unit           worst   endpoints  start and end
                (ps)
 =============  ======  =========  =====================================================================
-out tracker    -151.1  7          entry index of ``link_dat_in`` and ``link_rsp_in`` to ``group_req``
-out tracker    -40.2   1          ``u_alloc.s2_same_line`` through the wake-list join to ``group_req[3]``
-sharer filter  -116.6  16         ``it.req_valid`` through the read or drain choice to the macros' ``we_in``
-in tracker     -460.4  not given  request entry state through a port pick to ``group_req`` (-460.4 ps),
-                                  ``filter.move_addr`` (-380.8 ps), the entry flops of every group
-                                  (-191.1 ps) and the CompAck table (-187.3 ps)
-in tracker     -355.3  not given  ``link_rsp_in`` to ``err``
-in tracker     -63.6   not given  remote snoop entries to ``fab_snp_out_data``
-export snoop   -294.6  45         ``link_dat_in`` to ``err``
-export snoop   -170.8  203        contexts and port pointers to the ``link_snp``, ``filter.req_*``,
-                                  ``fab_rsp_out`` and ``self_snoop_done`` data
-export snoop   -105.8  1,264      ``filter.rsp_pin`` to the contexts and the lookup count
-export snoop   -31.7   2          ``link_dat_in`` to the eviction entries
+in tracker     -51.6   not given  ``fab_rsp_in_data`` and ``filter.move_ready`` into the entry flops
+                                  and the registered picks
+in tracker     -46.4   not given  remote snoop entries to ``link_rsp_data``
+in tracker     -16.6   not given  ``fab_rsp_in_data`` to ``group_req``
+in tracker     -4.0    not given  CompAck table entries to ``filter.req_entry``
+export snoop   -108.2  1,175      ``filter.rsp_pin`` into the context flops and the lookup count
 =============  ======  =========  =====================================================================
 
-The outbound tracker's link port paths are port to port. In the bridge they
-run from the link receiver's queue flops to the group's clock gate and have
-most of the period, which only a full run can confirm. Every inbound tracker group goes through a port pick that
-is still made in the cycle it acts. ``filter.rsp_pin`` comes from a flop of
-the filter, so that group passes in the bridge if the flop's clock-to-output
-and the wire stay below 394 ps.
+The next steps are to register the filter response before it is decoded into
+the export snoop contexts, and to take the inbound tracker's clock requests
+from input messages through a register, as the outbound tracker now does.
+The export snoop engine's 256 hold endpoints at BC (-2.0 ps) run from the
+registered ``link_dat_in`` straight into the data buffer macros' write data
+pins, which hold repair after placement is expected to fix.
 
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~
@@ -279,7 +276,8 @@ latency bypasses, the registered export snoop filter request and the later
 fixes, and it used the earlier ``SYNTH_MEMORY_MAX_BITS`` of 16512. It is the
 second full run. The first (1287ff6) lost the 16 filter macros to a double
 driver on the filter's client interfaces, which ``make elab`` did not see
-because it flattens before its checks, and its figures are not used.
+at the time because it flattened before its checks, and its figures are not
+used.
 
 ================================  =====================================================================
 item                              ``make synth``, commit 68c8b08
@@ -436,6 +434,6 @@ Not yet run
 The unit tests leave two cases open. The Sfax-SCB interface specification
 (Ordering and crossing rules) does not order a pull (LRSP_WB_PULL) and a
 crossing-snoop search that meet in one cycle, and the outbound tracker's
-testbench accepts either answer in that cycle. Only the shipped entry, table
-and set counts are tested, so a sharer filter with fewer than 2048 ``SETS`` is
-not covered by a committed test.
+testbench accepts either answer in that cycle. Apart from the filter at 16
+sets (``filter/small_sets``), only the shipped entry, table and set counts are
+tested.
