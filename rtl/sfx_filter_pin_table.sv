@@ -223,6 +223,7 @@ module sfx_filter_pin_table
   record_t commit_data;
   record_t ram_rdata;
   logic forward_q;
+  logic record_read;
   record_t forward_data_q;
   record_t check_record;
 
@@ -237,6 +238,10 @@ module sfx_filter_pin_table
   assign read_record = (move_valid && !move_drop && move_to == next_pin) ? from_record :
       (next_check_first ? next_record[0] : next_record[1]);
 
+  // A read of the row being committed is left out, and the forward below
+  // supplies its data.
+  assign record_read = next_check_read && !(commit_valid && commit_record == read_record);
+
   sfx_ram_1r1w #(
       .DEPTH(RECORDS),
       .WIDTH(RECORD_W)
@@ -245,7 +250,7 @@ module sfx_filter_pin_table
       .wen  (commit_valid),
       .waddr(commit_record),
       .wdata(commit_data),
-      .ren  (next_check_read),
+      .ren  (record_read),
       .raddr(read_record),
       .rdata(ram_rdata)
   );
