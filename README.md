@@ -55,11 +55,13 @@ make lint elab test mutants
 | target | what it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the duo and quad builds, waivers with reasons in `rtl/lint/verilator.vlt` |
-| `elab` | Yosys reads each build whole and fails on a latch, combinational loop, undriven or multiply driven net |
+| `elab` | Yosys reads each build with the hierarchy kept, as the flow does, checks every module for undriven and multiply driven nets, then flattens and fails on a latch, combinational loop, undriven or multiply driven net |
 | `test` | builds every testbench under `dv/` with Verilator (assertions on, random initial state) and runs its `tests.txt` on fixed seeds |
 | `mutants` | applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs the test that must catch it |
 | `formal` | SymbiYosys proofs of the link and the outbound tracker's CAM at four entries (outside CI) |
 | `model` | the rumur protocol and pipeline models (outside CI) |
+| `soak` | the random system tests of `dv/sys/soak.txt` and `dv/quad/soak.txt`, 200 duo and 100 quad runs of at least 50,000 cycles on new seeds, printing the command of each failing run (outside CI) |
+| `coverage` | Verilator line and branch coverage of `rtl/` over every test list, per unit and for the block, failing below 90 % (outside CI, exclusions with reasons in `dv/coverage_exclusions.txt`) |
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
@@ -78,14 +80,14 @@ Built, wired into the duo top level and exercised at the top level:
 - sharer filter of 2048 sets by 16 ways in 16 one-port macros, pin table with way reservations and a pin move channel beside each client's request channel, not-recently-used replacement with aging, occupancy counters, retention flags and the reset sweep;
 - link layer with three headers per control flit, back-invalidation packing, self-describing data flits, CRC-16, cumulative acknowledgements, credit returns of up to seven credits of one class per sequenced flit, the 64-flit replay buffer with go-back-N, the acknowledgement time-out and the replay limit, and the active, standby and sleep states with their handshake;
 - configuration block with the full register map, one error event per condition (fabric port 2, outbound tracker 5, inbound tracker 6, export snoop engine 5, filter 3, each link 3), first-error log, sticky bits, counts and interrupt, the link counters from the link's own strobes, and the power manager with tracker group clock gates, residency counters and wake on the fabric port's decode;
-- isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops;
+- isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops. An export snoop or eviction keeps one owed-answer bit per holder socket, so a fallen link ends the wait for that holder alone;
 - entry and set counts as parameters of the units and the bridge core (`OUTBOUND_ENTRIES`, `INBOUND_ENTRIES`, `COMPACK_SLOTS`, `REMOTE_SNOOP_ENTRIES`, `FOREIGN_ENTRIES`, `EVICTION_ENTRIES`, `FILTER_SET_COUNT`). The defaults are the only shipped sizes; `filter/small_sets` runs the filter at 16 sets.
 
-The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes the 20 tests of its system testbench, described below.
+The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes 25 of the 28 tests of its system testbench, described below, with three listed as known issues.
 
-The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset in mid-traffic with an access in the first cycle after each, a lost link with the coherence rule of the specification for lines shared across it, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
+The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
 
-The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six PHY models of 152-bit beats, with the same agents and the one reference model over all four sockets. It has the flows with three remote sharers, two sockets requesting one line in the same cycle, a back-invalidation to three holders racing a read, a writeback crossing a third socket's snoop, one link out of credits, one link asleep while another is busy, two links delivering to one unit in the same cycle, and random traffic with backpressure, bit errors and resets. `dv/quad_idle` brings four bridges up and takes every link into standby and sleep on its own.
+The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six PHY models of 152-bit beats, with the same agents and the one reference model over all four sockets. It has the flows with three remote sharers, two sockets requesting one line in the same cycle, a back-invalidation to three holders racing a read, a writeback crossing a third socket's snoop, one link out of credits, one link asleep while another is busy, two links delivering to one unit in the same cycle, a foreign snoop to three holders with one holder's link falling while the others answer late, the move bypass of the protocol model with three requesting sockets, platform resets with `phy_link_up` raised in the first cycle, kept up through reset or raised as the first beat arrives, and random traffic with backpressure, bit errors and resets. `dv/quad_idle` brings four bridges up and takes every link into standby and sleep on its own.
 
 ## Measured results
 
@@ -93,38 +95,39 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 |---|---|---|---|
 | link slot efficiency, saturating 64-byte reads, duo, before the filter fills | at least 85 % | 100.00 % | `make test`, `sys/eff_fresh` |
 | link slot efficiency, evicting steady state | at least 85 % | 85.72 % | `make test`, `sys/eff_evicting` |
-| link slot efficiency, 24-cycle PHY | at least 85 % | 97.83 % | `make test`, `sys/eff_max_latency` |
+| link slot efficiency, 24-cycle PHY | at least 85 % | 100.00 % | `make test`, `sys/eff_max_latency` |
 | link pair alone, data with one back-invalidation per line | | 85.7 % | `make test`, `link/eff_bi`, `link/eff_bi_l24` |
 | execution skew, 16 requesters, 100 reads each | at most 0.02 | 0.0090 | `make test`, `sys/skew_16` |
 | execution skew, outbound tracker alone | at most 0.02 | 0.0080 | `make test`, `out_tracker/skew_16` |
-| sleep residency at 10 % bursty load | at least 50 % | 75.33 % | `make test`, `sys/pm_residency` |
-| tracker clock enables at that load | at most 15 % | 1.68 % (larger bridge) | `make test`, `sys/pm_residency` |
+| sleep residency at 10 % bursty load | at least 50 % | 75.37 % | `make test`, `sys/pm_residency` |
+| tracker clock enables at that load | at most 15 % | 1.58 % (larger bridge) | `make test`, `sys/pm_residency` |
 | wake overhead beyond the PHY exit time | at most 8 cycles | 6 cycles, standby and sleep, both sockets | `make test`, `sys/pm_wake` |
-| unloaded cross-socket read, 12-cycle PHY, 40-cycle home agent, link in standby at the start | about 96 cycles (plan) | 130 cycles, filter hit and allocation (31 of them the PHY exit) | `make test`, `sys/lat_read` |
-| the same read with the link kept active | about 96 cycles (plan) | 99 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
-| protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions, quad 2 addresses with remote writebacks, eviction meeting a snoop, DR-7 | no violation or deadlock | pass in 4.9 s, 1.8 s, 1.9 s, 107.5 s, 100.9 s, 52.3 s, 12.0 s and 20.0 s | `make model` |
+| unloaded cross-socket read, 12-cycle PHY, 40-cycle home agent, link in standby at the start | about 96 cycles (plan) | 127 cycles, filter hit and allocation (31 of them the PHY exit) | `make test`, `sys/lat_read` |
+| the same read with the link kept active | about 96 cycles (plan) | 96 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
+| protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions, with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7 | no violation or deadlock | pass in 16.0 s, 4.8 s, 5.5 s, 11.5 s, 197.4 s, 225.8 s, 101.1 s, 36.1 s and 148.8 s | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs at depth 16, 18 and 21 pass | `make formal` |
 | outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 12 passes | `make formal` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
-| duo size, Yosys generic cells | about 150,000 cells (plan) | 536,279 cells, 86,414 flops, 63,197 flop-array bits (655,270 cells on commit 43c3654) | `make size` |
+| duo size, Yosys generic cells | about 150,000 cells (plan) | 499,547 cells, 67,009 flops, 41,693 flop-array bits on commit 663e677 (536,279 cells on 8071941) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 74 minutes: 662,204 cells, 142,673.5 um², 16 filter macros and 21 register files; WC setup -768.1 ps (10,514 failing endpoints), BC hold -1.9 ps (99), on commit 68c8b08 | `make synth` |
-| unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +235.2 ps, link receiver +464.5 ps, outbound tracker -151.1 ps, sharer filter -116.6 ps, inbound tracker -460.4 ps, export snoop engine -294.6 ps (port paths only) | `make synth` with the unit configs |
-| quad build, four bridges, system tests | every test passes | 20 of 20, with `quad_idle` 3 of 3 | `make test`, `quad/*`, `quad_idle/*` |
+| unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +119.5 ps, link receiver +370.0 ps, outbound tracker +160.1 ps, sharer filter +95.0 ps (before the pin record RAM), inbound tracker -51.6 ps, export snoop engine -108.2 ps (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
+| quad build, four bridges, system tests | every test passes | 25 of 28 (3 listed known), with `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
 | deliberate test bugs (30 in the table) | every one caught, at most two waived | 29 caught, 1 waived | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
 ## Known issues
 
-- The unloaded cross-socket read takes 99 cycles with the link active (`sys/lat_read_active`) and 130 cycles when the link starts in standby (`sys/lat_read`), against the plan's 86-cycle budget and the 96 cycles the trackers are sized on. The stage table is in `doc/synthesis.rst` (Read latency). The inbound tracker's data path (7 cycles), the outbound tracker's delivery (5) and both allocation stages (one cycle each over budget) are not yet shortened.
-- The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints. The worst path ran from the export snoop engine's filter port pick through the filter arbiter into the filter macro addresses; that request is now registered after its pick, which no full run has timed yet. Most failing endpoints are inbound request entry state into other entries, the CompAck table and the pin table (-299.7 ps). `doc/synthesis.rst` lists each group with its proposed change. The cell count is 662,204 against the plan's estimate of about 150,000. An earlier run lost the 16 filter macros to a double driver that `make elab` did not see (now fixed).
-- Paths that miss 600 MHz before placement in the unit runs (ten worst endpoints in `doc/synthesis.rst`): outbound tracker -151.1 ps (link response and data ports into the group clock requests), sharer filter -116.6 ps (client request valid into the macro write enables), inbound tracker -460.4 ps (entry state into the group clock requests, the filter move port and the CompAck table, picks still made in the cycle they act), export snoop engine -294.6 ps (port paths, the worst from `link_dat_in` into the error port). Hold before placement fails by up to 12.8 ps from ports and link flops straight into data buffer macro pins, which hold repair after placement is expected to fix; no layout of these units has been run.
-- Size: the inbound tracker's per-entry fields and the filter's pin table are still in flops (`sfx_ram_1r1w` was not used for them, see `doc/synthesis.rst`), and the generic size is 536,279 cells, 3.6 times the plan's estimate.
-- Quad: the 20 quad system tests pass, but the quad build has had no synthesis, no efficiency or latency measurement and no power measurement, and `sys/model_move_bypass` (known, it needs three requesting sockets) has not been moved to the quad bench. Found by reading and not fixed: in quad, when one holder's link goes down, an export snoop or eviction stops waiting for the other holders too (`pending` is cleared), so a late answer can reach a reused entry. The quad bench keeps `phy_link_up` low until 4 cycles after reset, because the specification does not say what the platform does with a beat sent in the first reset cycle.
-- The reference model of the system benches applies the lost-link rule of the specification only in `sys/link_down_drain`. `sys/reset_bridge_alone` passes on its listed seed, but on seeds 6 and 8 the model flags a line held across the lost link, which the rule allows. In `link_down_drain` the lost socket's copies are still checked against their value at the fall, which is stricter than the rule.
+- Quad: `quad/bi_three_holders_fall` (known) fails. When one holder's link falls during a back-invalidation to three holders, the first eviction now waits for both live holders, but the next eviction, of a line a live socket holds dirty, shows no writeback at the check, and a later local read of that line is granted S instead of E. The cause is not yet found.
+- Quad: after random traffic no link requests standby or sleep again (`quad/random_power`, `quad/random_power_drop_low`, known), while the directed quad tests and the duo bench do reach sleep. The cause, in the bridge or in the quad testbench's new PHY drive, is not yet found. The quad build also has had no bridge-only reset test, no synthesis, and no efficiency, latency or power measurement.
+- `sys/link_down_send_full` (known): when the link falls with inbound read data backed up, every request now completes and the home agent gets every CompAck, but 3 of the 16 fabric RSP credits of the requesting socket's bridge never return.
+- The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints, 662,204 cells against the plan's estimate of about 150,000. No full run has timed the RTL since. A run on an unchanged copy of f19cead was stopped by the machine's out-of-memory handling during technology mapping after 1 h 54 min, while many test builds shared the machine. The unit runs (`doc/synthesis.rst`, Timing of each unit) still fail in the inbound tracker (-51.6 ps, input ports into the entry flops and the remote snoop entries to `link_rsp_data`) and the export snoop engine (-108.2 ps, `filter.rsp_pin` into the contexts). The sharer filter's pin record RAM has not been timed. Hold before placement fails by up to 2.0 ps from the registered link data into the data buffer macro pins, which hold repair after placement is expected to fix.
+- Size: 499,547 generic cells (`make size`, commit 663e677), 3.3 times the plan's estimate. The inbound request entries and the export snoop contexts are still in flops, and the inbound request entry file `rtl/sfx_in_req_entries.sv` has grown to about 890 lines and should be split.
+- The unloaded cross-socket read with the link starting in standby takes 127 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget.
+- The reference model treats a link lost only through a fall of `phy_link_up`. A fatal error from the replay limit alone is not applied to the model, and the quad reference model relaxes a lost line for any connected reader, which is looser than the specification's word local.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
-- Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The outbound CAM proof at four entries now takes about 184 s on a loaded machine against the 300 s limit of `dv/formal/run.sh`. No single protocol-model configuration checks quad remote writebacks and silent evictions together (each ran past five minutes), the DR-7 configuration reaches its case only without RdShared, and an eviction entry that owes a WbCancel after its data was taken is not modelled.
+- Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The outbound CAM proof at four entries took about 184 s on a loaded machine against the 300 s limit of `dv/formal/run.sh`. Formal proofs and coverage are not yet part of CI, and the test plan's cover points are not yet written.
+- Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), and `quad-2addr` leaves out RdShared to fit the five-minute limit. The DR-7 configuration reaches its case only without RdShared. `quad-2addr-wb` took 226 s of the 300 s limit on a loaded machine. Found by reasoning and not checked: an eviction entry that holds its dirty data while it waits for an owed WbCancel, whose cancel waits at the home agent behind a proxy read whose self-snoop needs a free eviction entry, could deadlock if every eviction entry is held in this way.
 - The completion bound of the specification (3.5 million cycles in the default duo configuration) is a bound in name only, so the system testbenches also use a 200,000-cycle hang watchdog of their own.
-- Found by reading and not tested: an inbound data job to a dead link whose send queue is full may stall. `make elab` flattens before its checks, so it does not see a net with two drivers that only the flow's hierarchical read creates (the filter's client ports had one, now fixed).
-- Mutant m33 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m01, m06, m12, m22 (waived before), m27 and m28 left the table because their lines are gone, and m33 to m38 were drawn in their place. m31 needs the system testbench (`sys/regs`), so it adds a system build to the mutant run.
+- Mutant m33 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m01, m06, m12, m22 (waived before), m27 and m28 left the table because their lines are gone, and m33 to m38 were drawn in their place. m25, m32 and m38 follow lines that were rewritten with the same operator at the same place. m31 needs the system testbench (`sys/regs`), so it adds a system build to the mutant run.
