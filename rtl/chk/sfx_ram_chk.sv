@@ -18,9 +18,16 @@ module sfx_ram_chk #(
   assert property (@(posedge clk) !$isunknown(ren))
   else $error("sfx_ram_chk: ren is unknown");
 
+  // The wrapper has no reset, and at the first clock edge the flops behind
+  // its enables still hold their random initial values, so the row check
+  // starts at the second edge.
+  bit started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
   // READ DURING WRITE OF THE SAME ROW
   a_no_read_of_written_row :
-  assert property (@(posedge clk) !(wen && ren && waddr == raddr))
+  assert property (@(posedge clk) disable iff (!started) !(wen && ren && waddr == raddr))
   else $error("sfx_ram_chk: row %0d read in the cycle it is written", raddr);
 
 endmodule
