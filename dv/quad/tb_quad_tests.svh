@@ -345,8 +345,9 @@ end
 `QUAD_TEST("link_out_of_credit", test_link_out_of_credit())
 `QUAD_TEST("link_sleep_busy", test_link_sleep_busy())
 `QUAD_TEST("two_links_same_cycle", test_two_links_same_cycle())
-`QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low"}, test_random_mix(test_cycles))
-`QUAD_TEST("random_bit_errors", test_random_mix(test_cycles))
+`QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low", "random_mix_600003"},
+           test_random_mix(test_cycles))
+`QUAD_TESTS({"random_bit_errors", "random_bit_errors_600005"}, test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))
 `QUAD_TESTS({"random_reset", "random_reset_late_up"}, test_random_reset(test_cycles))
 `QUAD_TESTS({"random_power", "random_power_drop_low"}, test_random_power(test_cycles))

@@ -615,7 +615,7 @@ end
 `SYS_TEST("snoop_cross_upgrade", test_snoop_cross_upgrade(test_cycles))
 `SYS_TEST("evict_race_read", test_evict_race_read(test_cycles))
 `SYS_TEST("class_out_of_credit", test_class_out_of_credit(test_cycles))
-`SYS_TEST("random_bit_errors", test_random_mix(test_cycles))
+`SYS_TESTS({"random_bit_errors", "random_bit_errors_500004", "random_bit_errors_500005"}, test_random_mix(test_cycles))
 `SYS_TEST("platform_reset_traffic", test_platform_reset_traffic(test_cycles))
 `SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303", "random_mix_404", "random_mix_505",
             "random_mix_606", "random_mix_500002"}, test_random_mix(test_cycles))
@@ -628,7 +628,7 @@ end
 `SYS_TEST("lost_last_flit", test_lost_last_flit())
 `SYS_TESTS({"reset_bridge_alone", "reset_bridge_alone_6", "reset_bridge_alone_8", "reset_bridge_alone_101"},
           test_reset_bridge_alone(1, test_cycles))
-`SYS_TEST("reset_bridge_alone_0", test_reset_bridge_alone(0, test_cycles))
+`SYS_TESTS({"reset_bridge_alone_0", "reset_bridge_alone_0_500009"}, test_reset_bridge_alone(0, test_cycles))
 `SYS_TEST("link_down_drain", test_link_down_drain(test_cycles))
 `SYS_TEST("link_down_send_full", test_link_down_send_full(test_cycles))
 `SYS_TEST("regs", test_regs())
