@@ -997,6 +997,10 @@ task automatic test_link_down_send_full(input int cycles);
   $display("link_down_send_full: %0d requests open at link down, %0d ended with an error, all done in %0d cycles",
            open, errors_after, tb_cfg::now - start);
   if (open_remote == 0) tb_error("link_down_send_full: socket 1 had no read open at link down");
+
+  // The credits of the last responses are still on their way back when the
+  // fabric goes idle, as in the other credit checks.
+  repeat (400) @(posedge clk);
   for (int s = 0; s < SOCKETS; s++) fabric[s].check_credits();
 
   // Socket 0 still serves its own agents, and socket 1's requests for
