@@ -331,8 +331,10 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        counts as sent, so the entry moves to the CompAck table, which sends
        the CompAck to the home agent and frees. A checker bound says an entry
        waiting on a dead link frees within 1024 cycles.
-     - ``inbound/link_down_dat_full``, ``sys/link_down_send_full``
-     - inbound pass, sys known
+     - ``inbound/link_down_dat_full``, ``sys/link_down_send_full``,
+       ``sys/reset_bridge_alone_101`` (a soak seed that met the same fault
+       after the peer's bridge-only reset)
+     - pass
    * - RR-16
      - ``make elab`` flattened the design before its checks, so a net with a
        driver in each of two modules (the filter client ports of RR-11) passed.

@@ -121,7 +121,6 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 
 - Quad: `quad/bi_three_holders_fall` (known) fails. When one holder's link falls during a back-invalidation to three holders, the first eviction now waits for both live holders, but the next eviction, of a line a live socket holds dirty, shows no writeback at the check, and a later local read of that line is granted S instead of E. The cause is not yet found.
 - Quad: after random traffic no link requests standby or sleep again (`quad/random_power`, `quad/random_power_drop_low`, known), while the directed quad tests and the duo bench do reach sleep. The cause, in the bridge or in the quad testbench's new PHY drive, is not yet found. The quad build also has had no bridge-only reset test, no synthesis, and no efficiency, latency or power measurement.
-- `sys/link_down_send_full` (known): when the link falls with inbound read data backed up, every request now completes and the home agent gets every CompAck, but 3 of the 16 fabric RSP credits of the requesting socket's bridge never return.
 - The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints, 662,204 cells against the plan's estimate of about 150,000. No full run has timed the RTL since. A run on an unchanged copy of f19cead was stopped by the machine's out-of-memory handling during technology mapping after 1 h 54 min, while many test builds shared the machine. The unit runs (`doc/synthesis.rst`, Timing of each unit) still fail in the inbound tracker (-51.6 ps, input ports into the entry flops and the remote snoop entries to `link_rsp_data`) and the export snoop engine (-108.2 ps, `filter.rsp_pin` into the contexts). The sharer filter's pin record RAM has not been timed. Hold before placement fails by up to 2.0 ps from the registered link data into the data buffer macro pins, which hold repair after placement is expected to fix.
 - Size: 499,547 generic cells (`make size`, commit 663e677), 3.3 times the plan's estimate. The inbound request entries and the export snoop contexts are still in flops, and the inbound request entry file `rtl/sfx_in_req_entries.sv` has grown to about 890 lines and should be split.
 - The unloaded cross-socket read with the link starting in standby takes 127 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget.
