@@ -315,6 +315,11 @@ task automatic bi_fall_round(input int home, input int lost, input int round);
   live_answers(home, live, first_tag, start, fall, what, last_answer);
   run_script("evictions after the fall");
 
+  // The fabric goes idle while W's dirty answer is still on the link, so the
+  // checks wait for the writeback that the eviction then sends.
+  for (int c = 0; c < 2000 && home_requests_of(home, second) == second_requests; c++) @(posedge clk);
+  run_script("writeback of W");
+
   // V leaves without a writeback, W's data reaches memory
   if (home_requests_of(home, victim) != victim_requests)
     tb_error($sformatf("%s: the eviction of clean line %h sent a request to the home agent", what, victim));
