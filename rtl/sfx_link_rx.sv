@@ -88,11 +88,13 @@ module sfx_link_rx
   // ---------------------------------------------------------------------------
   // INPUT REGISTER
   // ---------------------------------------------------------------------------
+  // The enable of the arrival cycle qualifies the beat, so noise that arrives
+  // while phy_link_up is still low is not taken once the link comes up.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else begin
-      in_valid <= phy_rx_valid;
+      in_valid <= phy_rx_valid && enable;
     end
   end
 

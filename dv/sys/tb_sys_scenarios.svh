@@ -618,7 +618,7 @@ end
 `SYS_TESTS({"random_bit_errors", "random_bit_errors_500004", "random_bit_errors_500005"}, test_random_mix(test_cycles))
 `SYS_TEST("platform_reset_traffic", test_platform_reset_traffic(test_cycles))
 `SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303", "random_mix_404", "random_mix_505",
-            "random_mix_606", "random_mix_500002"}, test_random_mix(test_cycles))
+            "random_mix_606", "random_mix_500002", "random_mix_500023", "random_mix_500024"}, test_random_mix(test_cycles))
 `SYS_TEST("random_writeback", test_random_writeback(test_cycles))
 `SYS_TEST("pm_wake", test_pm_wake())
 `SYS_TEST("pm_residency", test_pm_residency())
