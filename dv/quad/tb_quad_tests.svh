@@ -345,7 +345,8 @@ end
 `QUAD_TEST("link_out_of_credit", test_link_out_of_credit())
 `QUAD_TEST("link_sleep_busy", test_link_sleep_busy())
 `QUAD_TEST("two_links_same_cycle", test_two_links_same_cycle())
-`QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low", "random_mix_600003"},
+`QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low", "random_mix_600003",
+            "random_mix_600011", "random_mix_600013", "random_mix_600021", "random_mix_600022", "random_mix_600023"},
            test_random_mix(test_cycles))
 `QUAD_TESTS({"random_bit_errors", "random_bit_errors_600005"}, test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))

@@ -616,7 +616,7 @@ end
 `SYS_TEST("evict_race_read", test_evict_race_read(test_cycles))
 `SYS_TEST("class_out_of_credit", test_class_out_of_credit(test_cycles))
 `SYS_TESTS({"random_bit_errors", "random_bit_errors_500004", "random_bit_errors_500005"}, test_random_mix(test_cycles))
-`SYS_TEST("platform_reset_traffic", test_platform_reset_traffic(test_cycles))
+`SYS_TESTS({"platform_reset_traffic", "platform_reset_traffic_500028"}, test_platform_reset_traffic(test_cycles))
 `SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303", "random_mix_404", "random_mix_505",
             "random_mix_606", "random_mix_500002", "random_mix_500023", "random_mix_500024"}, test_random_mix(test_cycles))
 `SYS_TEST("random_writeback", test_random_writeback(test_cycles))
