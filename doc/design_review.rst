@@ -321,7 +321,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        nothing owed. The bound checker asserts that no answer comes from a
        socket that owes none.
      - ``quad/xsnp_three_holders_fall``, ``quad/bi_three_holders_fall``
-     - xsnp pass, bi known
+     - pass
    * - RR-15
      - A link falls while the inbound data queue toward it is full. The data
        flit at the head of the queue waited for the dead link for good, its
@@ -356,5 +356,29 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        as early as the rule allows.
      - ``sys/reset_bridge_alone_0``, ``quad/reset_first_cycle``,
        ``quad/reset_first_cycle_up``, ``quad/random_reset_late_up``
+     - pass
+   * - RR-18
+     - With ``phy_link_up`` raised a few cycles after reset, a noise beat with a
+       good CRC that arrived while the link was still down sat in the
+       receiver's input register and was taken as a flit once the link came
+       up, so the DAT credits owed to the peer exceeded the pool (random soak,
+       duo seed 500023).
+     - critical
+     - The receiver registers a beat only if the link is enabled in the cycle
+       it arrives.
+     - ``sys/random_mix_500023``
+     - pass
+   * - RR-19
+     - The RAM row check of every ``sfx_ram_1r1w`` fired at the first clock
+       edge, where the flops behind the enables still hold random initial
+       values, and the pin record RAM read a row in the cycle it was committed
+       and relied on the forward (random soak, nine seeds on new
+       ``+verilator+seed`` values).
+     - minor
+     - The row check starts at the second edge, and the pin table leaves out
+       the record read of a row committed in the same cycle, which the
+       forward supplies.
+     - ``sys/random_mix_500002`` and the other soak seeds in the two
+       ``tests.txt`` files, ``filter/pin_record_race``
      - pass
 
