@@ -113,7 +113,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 74 minutes: 662,204 cells, 142,673.5 um², 16 filter macros and 21 register files; WC setup -768.1 ps (10,514 failing endpoints), BC hold -1.9 ps (99), on commit 68c8b08 | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +119.5 ps, link receiver +370.0 ps, outbound tracker +160.1 ps, sharer filter +95.0 ps (before the pin record RAM), inbound tracker -51.6 ps, export snoop engine -108.2 ps (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
 | quad build, four bridges, system tests | every test passes | 33 of 35 (2 listed known), with `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
-| random soak, new seeds, 50,000 cycles and more per run | every run passes | a partial run on commit 663e677 was stopped after about 25 minutes to free the machine, so it gives no pass count. It printed 7 failing duo runs and 11 failing quad runs: one duo receive fault (Design review, RR-18), 4 quad runs of the known link power fault, and 13 runs of the RAM row check at the first clock edge (RR-19). Each failing seed is a listed test | `make soak` |
+| random soak, new seeds, 50,000 cycles and more per run | every run passes | a partial run on commit 663e677 was stopped after about 25 minutes to free the machine, so it gives no pass count. It printed 7 failing duo runs and 11 failing quad runs: one duo receive fault (Design review, RR-18), 3 quad runs of the known link power fault, and 14 runs of the RAM row check at the first clock edge (RR-19). Each failing seed is a listed test | `make soak` |
 | deliberate test bugs (30 in the table) | every one caught, at most two waived | 29 caught, 1 waived | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
