@@ -150,14 +150,15 @@ module sfx_power_mgr
     end
   end else begin : g_per_link
     logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
-    logic [LINKS-1:0] held_gain;
+    logic [LINKS-1:0] held_gain_req;
+    logic [LINKS-1:0] held_gain_snp;
     logic [LINKS-1:0] held_drop_req;
     logic [LINKS-1:0] held_drop_snp;
 
     always_comb begin
       for (int l = 0; l < LINKS; l++) begin
-        held_gain[l] = (req_taken && link_of(cfg.socket_id, req_socket) == l) ||
-            (snp_taken && link_of(cfg.socket_id, snp_socket) == l);
+        held_gain_req[l] = req_taken && link_of(cfg.socket_id, req_socket) == l;
+        held_gain_snp[l] = snp_taken && link_of(cfg.socket_id, snp_socket) == l;
         held_drop_req[l] = 1'b0;
         held_drop_snp[l] = 1'b0;
         for (int s = 0; s < SOCKETS; s++) begin
@@ -169,7 +170,9 @@ module sfx_power_mgr
       end
     end
 
-    // REQ and SNP of one socket can meet in a cycle, so both are counted.
+    // A REQ and a SNP of one socket can be taken in the same cycle, and their
+    // credits can return in the same cycle, so each is counted on its own.
+    // Counting the pair once on the way in would wrap the count below zero.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         link_hold <= '0;
@@ -178,9 +181,9 @@ module sfx_power_mgr
         end
       end else begin
         for (int l = 0; l < LINKS; l++) begin
-          held[l] <= held[l] + HELD_W'(held_gain[l]) - HELD_W'(held_drop_req[l]) -
-              HELD_W'(held_drop_snp[l]);
-          link_hold[l] <= held[l] != '0 || held_gain[l];
+          held[l] <= held[l] + HELD_W'(held_gain_req[l]) + HELD_W'(held_gain_snp[l]) -
+              HELD_W'(held_drop_req[l]) - HELD_W'(held_drop_snp[l]);
+          link_hold[l] <= held[l] != '0 || held_gain_req[l] || held_gain_snp[l];
         end
       end
     end
