@@ -381,4 +381,15 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - ``sys/random_mix_500002`` and the other soak seeds in the two
        ``tests.txt`` files, ``filter/pin_record_race``
      - pass
+   * - RR-20
+     - Quad: a REQ and a SNP from one peer socket taken in the same cycle added
+       one to the power manager's hold count of that link, while their two
+       credit returns each took one off. The count wrapped below zero, so no
+       link asked for standby or sleep again after random traffic.
+     - major
+     - The power manager counts the REQ and the SNP on their own, as it
+       already did for the credit returns.
+     - ``quad/random_power``, ``quad/random_power_drop_low`` and their soak
+       seeds
+     - pass
 

@@ -351,7 +351,8 @@ end
 `QUAD_TESTS({"random_bit_errors", "random_bit_errors_600005"}, test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))
 `QUAD_TESTS({"random_reset", "random_reset_late_up"}, test_random_reset(test_cycles))
-`QUAD_TESTS({"random_power", "random_power_drop_low"}, test_random_power(test_cycles))
+`QUAD_TESTS({"random_power", "random_power_drop_low", "random_power_600009", "random_power_600010", "random_power_600019",
+            "random_power_600020"}, test_random_power(test_cycles))
 `QUAD_TEST("xsnp_three_holders_fall", test_xsnp_three_holders_fall())
 `QUAD_TEST("bi_three_holders_fall", test_bi_three_holders_fall())
 `QUAD_TEST("model_move_bypass", test_model_move_bypass())

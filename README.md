@@ -83,11 +83,11 @@ Built, wired into the duo top level and exercised at the top level:
 - isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops. An export snoop or eviction keeps one owed-answer bit per holder socket, so a fallen link ends the wait for that holder alone;
 - entry and set counts as parameters of the units and the bridge core (`OUTBOUND_ENTRIES`, `INBOUND_ENTRIES`, `COMPACK_SLOTS`, `REMOTE_SNOOP_ENTRIES`, `FOREIGN_ENTRIES`, `EVICTION_ENTRIES`, `FILTER_SET_COUNT`). The defaults are the only shipped sizes; `filter/small_sets` runs the filter at 16 sets.
 
-The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes 33 of the 35 tests of its system testbench, described below, with two listed as known issues.
+The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes the 39 tests of its system testbench, described below.
 
 The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
 
-The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six PHY models of 152-bit beats, with the same agents and the one reference model over all four sockets. It has the flows with three remote sharers, two sockets requesting one line in the same cycle, a back-invalidation to three holders racing a read, a writeback crossing a third socket's snoop, one link out of credits, one link asleep while another is busy, two links delivering to one unit in the same cycle, a foreign snoop and a back-invalidation to three holders with one holder's link falling while the others answer late, the move bypass of the protocol model with three requesting sockets, platform resets with `phy_link_up` raised in the first cycle, kept up through reset or raised as the first beat arrives, and random traffic with backpressure, bit errors and resets. `dv/quad_idle` brings four bridges up and takes every link into standby and sleep on its own.
+The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six PHY models of 152-bit beats, with the same agents and the one reference model over all four sockets. It has the flows with three remote sharers, two sockets requesting one line in the same cycle, a back-invalidation to three holders racing a read, a writeback crossing a third socket's snoop, one link out of credits, one link asleep while another is busy, two links delivering to one unit in the same cycle, a foreign snoop and a back-invalidation to three holders with one holder's link falling while the others answer late, the move bypass of the protocol model with three requesting sockets, platform resets with `phy_link_up` raised in the first cycle, kept up through reset or raised as the first beat arrives, random traffic with backpressure, bit errors and resets, and random bursts with long idle gaps in which every link must reach sleep. `dv/quad_idle` brings four bridges up and takes every link into standby and sleep on its own.
 
 ## Measured results
 
@@ -112,15 +112,15 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 499,547 cells, 67,009 flops, 41,693 flop-array bits on commit 663e677 (536,279 cells on 8071941) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 74 minutes: 662,204 cells, 142,673.5 um², 16 filter macros and 21 register files; WC setup -768.1 ps (10,514 failing endpoints), BC hold -1.9 ps (99), on commit 68c8b08 | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +119.5 ps, link receiver +370.0 ps, outbound tracker +160.1 ps, sharer filter +95.0 ps (before the pin record RAM), inbound tracker -51.6 ps, export snoop engine -108.2 ps (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
-| quad build, four bridges, system tests | every test passes | 33 of 35 (2 listed known), with `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
-| random soak, new seeds, 50,000 cycles and more per run | every run passes | a partial run on commit 663e677 was stopped after about 25 minutes to free the machine, so it gives no pass count. It printed 7 failing duo runs and 11 failing quad runs: one duo receive fault (Design review, RR-18), 3 quad runs of the known link power fault, and 14 runs of the RAM row check at the first clock edge (RR-19). Each failing seed is a listed test | `make soak` |
+| quad build, four bridges, system tests | every test passes | 39 of 39, with `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
+| random soak, new seeds, 50,000 cycles and more per run | every run passes | a partial run on commit 663e677 was stopped after about 25 minutes to free the machine, so it gives no pass count. It printed 7 failing duo runs and 11 failing quad runs: one duo receive fault (Design review, RR-18), 3 quad runs of a link power fault (RR-20, fixed since), and 14 runs of the RAM row check at the first clock edge (RR-19). Each failing seed is a listed test | `make soak` |
 | deliberate test bugs (30 in the table) | every one caught, at most two waived | 29 caught, 1 waived | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
 ## Known issues
 
-- Quad: after random traffic no link requests standby or sleep again (`quad/random_power`, `quad/random_power_drop_low`, known), while the directed quad tests and the duo bench do reach sleep. The cause, in the bridge or in the quad testbench's new PHY drive, is not yet found. The quad build also has had no bridge-only reset test, no synthesis, and no efficiency, latency or power measurement.
+- Quad: the build has had no bridge-only reset test, no synthesis, and no efficiency, latency or power measurement. The power manager's per-link hold count has no bound assertion, so an accounting slip would show only as a link that never sleeps.
 - The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints, 662,204 cells against the plan's estimate of about 150,000. No full run has timed the RTL since. A run on an unchanged copy of f19cead was stopped by the machine's out-of-memory handling during technology mapping after 1 h 54 min, while many test builds shared the machine. The unit runs (`doc/synthesis.rst`, Timing of each unit) still fail in the inbound tracker (-51.6 ps, input ports into the entry flops and the remote snoop entries to `link_rsp_data`) and the export snoop engine (-108.2 ps, `filter.rsp_pin` into the contexts). The sharer filter's pin record RAM has not been timed. Hold before placement fails by up to 2.0 ps from the registered link data into the data buffer macro pins, which hold repair after placement is expected to fix.
 - Size: 499,547 generic cells (`make size`, commit 663e677), 3.3 times the plan's estimate. The inbound request entries and the export snoop contexts are still in flops, and the inbound request entry file `rtl/sfx_in_req_entries.sv` has grown to about 890 lines and should be split.
 - The unloaded cross-socket read with the link starting in standby takes 127 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget.
