@@ -521,13 +521,12 @@ committed models contain the proposed change in every case, so the results above
 check the protocol with the changes. Only the pipeline case is rerun by
 ``make model``. The protocol cases were found while the model was built or
 reduced, and their traces are kept here. Each case names the directed test that
-it becomes. Five of them are written and pass in ``make test``.
+it becomes, and all six are written and pass in ``make test``.
 ``sys/model_victim_before_lookup`` and ``sys/model_self_snoop_own_eviction`` run
 on duo with two caching agents of one socket, where the trace names quad or two
 requesting sockets, and the eviction is seen to come before the lookup.
-``sys/model_move_bypass`` needs three same-line requests at one inbound tracker,
-so three requesting sockets, and stays a listed known issue until the quad
-build exists.
+``quad/model_move_bypass`` needs three same-line requests at one inbound
+tracker, so it runs on the quad build with three requesting sockets.
 
 ``sys/model_compack_before_move``: CompAck reaches the home before the CompAck
 table entry exists.
@@ -582,7 +581,7 @@ Proposed change: the foreign snoop writes the filter before it answers the
 home agent. The test holds the filter's write port busy after the foreign snoop's
 answer and runs the second remote read.
 
-``sys/model_move_bypass`` (also ``in_tracker/bypass_move``): a request joins the
+``quad/model_move_bypass`` (also ``in_tracker/bypass_move``): a request joins the
 wake list of an entry that moved to the CompAck table.
 
 #. Cycle 1: requester 0 requests A and misses in the CAM.

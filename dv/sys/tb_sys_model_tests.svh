@@ -169,15 +169,6 @@ task automatic test_model_xsnp_write_after_answer();
   expect_no_errors();
 endtask
 
-// The allocation bypass must treat the move into the CompAck table as a
-// hand-over. Three same-line requests at H's inbound tracker on consecutive
-// cycles need three requesting sockets, because R's outbound tracker lets one
-// request per line cross the link at a time. The duo build has one, so the
-// sequence cannot be driven here and the test gives no verdict.
-task automatic test_model_move_bypass();
-  $fatal(1, "model_move_bypass: three requesting sockets are needed, the duo build has one");
-endtask
-
 // Fill filter set 17 at H with 16 lines held by R, the first one (A, in the
 // lowest way) by X. The self-snoop of Y's read of A is held in H's fabric
 // after the home agent has locked A, while Z's read of B in the same set

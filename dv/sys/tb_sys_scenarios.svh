@@ -643,6 +643,5 @@ end
 `SYS_TEST("model_compack_before_move", test_model_compack_before_move())
 `SYS_TEST("model_snoop_misses_queued_wb", test_model_snoop_misses_queued_wb())
 `SYS_TEST("model_xsnp_write_after_answer", test_model_xsnp_write_after_answer())
-`SYS_TEST("model_move_bypass", test_model_move_bypass())
 `SYS_TEST("model_victim_before_lookup", test_model_victim_before_lookup())
 `SYS_TEST("model_self_snoop_own_eviction", test_model_self_snoop_own_eviction())
