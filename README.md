@@ -107,7 +107,8 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions, with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7 | no violation or deadlock | pass in 16.0 s, 4.8 s, 5.5 s, 11.5 s, 197.4 s, 225.8 s, 101.1 s, 36.1 s and 148.8 s | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
 | link ordering, credit conservation, replay limit | proven at small size | credit (depth 18) and replay limit (depth 21) pass, each planted fault caught; the order proof (depth 16) ran past its 300 s limit on a loaded machine after the receive queue change, on commit 5ce0d0c | `make formal` |
-| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 12 passes | `make formal` |
+| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 12 passes in 129 s, on commit 5ce0d0c | `make formal` |
+| line and branch coverage of `rtl/`, unit benches and the duo system bench | at least 90 % per unit and for the block | block 98.5 % of lines and 97.7 % of branches, every unit above 95 %, on commit a9e5129 (the RTL before this round of changes); the quad benches were not included | `make coverage` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 499,547 cells, 67,009 flops, 41,693 flop-array bits on commit 663e677 (536,279 cells on 8071941) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 74 minutes: 662,204 cells, 142,673.5 um², 16 filter macros and 21 register files; WC setup -768.1 ps (10,514 failing endpoints), BC hold -1.9 ps (99), on commit 68c8b08 | `make synth` |
@@ -126,7 +127,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - The unloaded cross-socket read with the link starting in standby takes 127 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget.
 - The reference model treats a link lost only through a fall of `phy_link_up`. A fatal error from the replay limit alone is not applied to the model, and the quad reference model relaxes a lost line for any connected reader, which is looser than the specification's word local.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
-- Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The outbound CAM proof at four entries took about 184 s on a loaded machine against the 300 s limit of `dv/formal/run.sh`. Formal proofs and coverage are not yet part of CI, and the test plan's cover points are not yet written.
+- `make formal` fails: the link order proof (depth 16) ran past its 300 s limit on a loaded machine after the receive queue change (commit 5ce0d0c), where it had passed before. It has not been run again on a quiet machine. Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The outbound CAM proof at four entries took 129 s to 184 s on a loaded machine against the 300 s limit of `dv/formal/run.sh`. Formal proofs and coverage are not yet part of CI, and the test plan's cover points are not yet written.
 - Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), and `quad-2addr` leaves out RdShared to fit the five-minute limit. The DR-7 configuration reaches its case only without RdShared. `quad-2addr-wb` took 226 s of the 300 s limit on a loaded machine. Found by reasoning and not checked: an eviction entry that holds its dirty data while it waits for an owed WbCancel, whose cancel waits at the home agent behind a proxy read whose self-snoop needs a free eviction entry, could deadlock if every eviction entry is held in this way.
 - The completion bound of the specification (3.5 million cycles in the default duo configuration) is a bound in name only, so the system testbenches also use a 200,000-cycle hang watchdog of their own.
 - Mutant m33 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m01, m06, m12, m22 (waived before), m27 and m28 left the table because their lines are gone, and m33 to m38 were drawn in their place. m25, m32 and m38 follow lines that were rewritten with the same operator at the same place. m31 needs the system testbench (`sys/regs`), so it adds a system build to the mutant run.
