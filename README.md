@@ -65,7 +65,7 @@ make lint elab test mutants
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
-A full `.ci/run` (lint and elab on both builds, test and mutants) took 11.6 minutes on an 8-core machine.
+A full `.ci/run` (lint and elab on both builds, test and mutants, 275 tests passing with 1 listed known) took 35 minutes on an 8-core machine that other jobs shared for part of the run.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
