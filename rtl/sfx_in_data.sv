@@ -108,17 +108,36 @@ module sfx_in_data
   // ---------------------------------------------------------------------------
   // WRITE PATH
   // ---------------------------------------------------------------------------
-  fab_dat_t fab_head;
-  logic     fab_empty;
-  logic     fab_full;
-  logic     link_writes_req;
-  logic     fab_to_req;
-  tag_t     fab_head_tag;
+  fab_dat_t  fab_head;
+  logic      fab_empty;
+  logic      fab_full;
+  logic      link_writes_req;
+  logic      fab_to_req;
+  tag_t      fab_head_tag;
+
+  // Link flits are taken into flops before their tag is matched, so that
+  // the port reaches neither the entry flops nor a clock request.
+  logic      link_in_valid_q;
+  link_dat_t link_in_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_in_valid_q <= 1'b0;
+    end else begin
+      link_in_valid_q <= link_dat_in.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_dat_in.valid) begin
+      link_in_q <= link_dat_in.data;
+    end
+  end
 
   assign link_dat_in.ready = 1'b1;
-  assign link_write_valid  = link_dat_in.valid;
-  assign link_write        = link_dat_in.data;
-  assign link_writes_req   = link_dat_in.valid && link_write_ok;
+  assign link_write_valid  = link_in_valid_q;
+  assign link_write        = link_in_q;
+  assign link_writes_req   = link_in_valid_q && link_write_ok;
 
   sfx_in_fifo #(
       .T    (fab_dat_t),
@@ -149,13 +168,13 @@ module sfx_in_data
   always_comb begin
     req_wen   = 1'b0;
     req_waddr = '0;
-    req_wdata = link_dat_in.data.data;
+    req_wdata = link_in_q.data;
     snp_wen   = 1'b0;
     snp_waddr = '0;
     snp_wdata = fab_head.data;
     if (link_writes_req) begin
       req_wen   = 1'b1;
-      req_waddr = {link_dat_in.data.tag.index, link_dat_in.data.beat};
+      req_waddr = {link_in_q.tag.index, link_in_q.beat};
     end else if (fab_write_pop && fab_write_ok && fab_to_req) begin
       req_wen   = 1'b1;
       req_waddr = {fab_head_tag.index, fab_head.beat};

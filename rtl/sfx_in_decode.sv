@@ -27,23 +27,26 @@ module sfx_in_decode
     output tag_t     fab_write_tag,
 
     // LINK RESPONSES
-           sfx_stream_if.dst link_rsp_in,
-    input  logic             ack_in_ok,
-    output logic             ack_in_valid,
-    output logic             link_cancel_ok,
-    output tag_t             link_rsp_tag,
+    input  logic      link_rsp_valid,
+    input  link_msg_t link_rsp,
+    input  logic      ack_in_ok,
+    output logic      ack_in_valid,
+    output logic      link_cancel_ok,
+    output tag_t      link_rsp_tag,
 
     // FABRIC RESPONSES
-           sfx_stream_if.dst fab_rsp_in,
-    input  logic             rsnp_answer_ok,
-    output logic             rsnp_answer_valid,
-    output logic             fab_rsp_mine,
-    output tag_t             fab_rsp_tag,
+    input  logic     fab_rsp_valid,
+    input  fab_rsp_t fab_rsp,
+    input  logic     rsnp_answer_ok,
+    output logic     rsnp_answer_valid,
+    output logic     fab_rsp_mine,
+    output tag_t     fab_rsp_tag,
 
     // SELF-SNOOP RESULTS
-           sfx_stream_if.dst                  self_snoop_done,
-    output logic                              done_ok,
-    output logic             [IN_INDEX_W-1:0] done_index,
+    input  logic                  done_valid,
+    input  logic [IN_INDEX_W-1:0] done_data_index,
+    output logic                  done_ok,
+    output logic [IN_INDEX_W-1:0] done_index,
 
     // ALLOCATION OF A LINE NOT HOMED HERE
     input  logic       alloc_valid,
@@ -92,28 +95,25 @@ module sfx_in_decode
   // ---------------------------------------------------------------------------
   // RESPONSES
   // ---------------------------------------------------------------------------
-  assign link_rsp_in.ready = 1'b1;
-  assign link_rsp_tag = link_rsp_in.data.dst_tag;
+  assign link_rsp_tag = link_rsp.dst_tag;
   assign link_rsp_known = link_rsp_tag.space == TAG_IN && in_range(link_rsp_tag.index);
-  assign ack_in_valid = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_COMP_ACK);
-  assign link_cancel_ok    = link_rsp_in.valid && link_rsp_in.data.op == OP_W'(LRSP_WB_CANCEL) &&
+  assign ack_in_valid = link_rsp_valid && link_rsp.op == OP_W'(LRSP_COMP_ACK);
+  assign link_cancel_ok    = link_rsp_valid && link_rsp.op == OP_W'(LRSP_WB_CANCEL) &&
                              link_rsp_known &&
                              entry_q[link_rsp_tag.index].state == RQ_WB_DATA_WAIT;
 
-  assign fab_rsp_in.ready = 1'b1;
   assign fab_rsp_entry = entry_q[fab_rsp_tag.index];
-  assign fab_rsp_tag = tag_t'(fab_rsp_in.data.tag);
+  assign fab_rsp_tag = tag_t'(fab_rsp.tag);
   assign fab_rsp_known = fab_rsp_tag.space == TAG_IN && in_range(fab_rsp_tag.index);
-  assign rsnp_answer_valid = fab_rsp_in.valid;
-  assign fab_rsp_mine      = fab_rsp_in.valid && fab_rsp_known &&
-                             ((fab_rsp_in.data.op == FRSP_WB_GO && fab_rsp_entry.state == RQ_WB_GO_WAIT) ||
-                              (fab_rsp_in.data.op == FRSP_ERR_COMP &&
+  assign rsnp_answer_valid = fab_rsp_valid;
+  assign fab_rsp_mine      = fab_rsp_valid && fab_rsp_known &&
+                             ((fab_rsp.op == FRSP_WB_GO && fab_rsp_entry.state == RQ_WB_GO_WAIT) ||
+                              (fab_rsp.op == FRSP_ERR_COMP &&
                                (fab_rsp_entry.state == RQ_RD_WAIT || fab_rsp_entry.state == RQ_WB_GO_WAIT)));
 
-  assign self_snoop_done.ready = 1'b1;
-  assign done_index = self_snoop_done.data.index;
+  assign done_index = done_data_index;
   assign done_known = in_range(done_index);
-  assign done_ok    = self_snoop_done.valid && done_known &&
+  assign done_ok    = done_valid && done_known &&
                       entry_q[done_index].state == RQ_RD_WAIT && !entry_q[done_index].done_seen;
 
   // ---------------------------------------------------------------------------
@@ -135,19 +135,19 @@ module sfx_in_decode
     err[1].valid = link_write_valid && !link_write_ok;
 
     // unmatched link response
-    err[2].valid = link_rsp_in.valid && !ack_in_ok && !link_cancel_ok;
-    err[2].addr  = link_rsp_in.data.addr;
+    err[2].valid = link_rsp_valid && !ack_in_ok && !link_cancel_ok;
+    err[2].addr  = link_rsp.addr;
 
     // unmatched fabric response
-    err[3].valid = fab_rsp_in.valid && !fab_rsp_mine && !rsnp_answer_ok && !isolated;
-    err[3].addr  = fab_rsp_in.data.addr;
+    err[3].valid = fab_rsp_valid && !fab_rsp_mine && !rsnp_answer_ok && !isolated;
+    err[3].addr  = fab_rsp.addr;
 
     // unmatched fabric data
     err[4].valid = fab_write_unmatched && !isolated;
     err[4].addr  = fab_write.addr;
 
     // unmatched self-snoop result
-    err[5].valid = self_snoop_done.valid && !done_ok;
+    err[5].valid = done_valid && !done_ok;
   end
 
 endmodule

@@ -20,6 +20,10 @@ module sfx_in_filter_port
     output logic filter_stall,  // a request entry waits on the filter
     output logic filter_rsp_mine,
     output logic [IN_INDEX_W-1:0] filter_rsp_index,
+    output logic filter_rsp_hit,
+    output logic filter_rsp_evicting,
+    output logic [FILTER_WAY_W-1:0] filter_rsp_way,
+    output filter_entry_t filter_rsp_entry,
 
     // MOVES INTO THE COMPACK TABLE AND PIN RELEASES
     output logic                   move_valid,
@@ -130,6 +134,7 @@ module sfx_in_filter_port
   // ---------------------------------------------------------------------------
   logic       move_to_ack;
   logic       move_taken;
+  logic       move_accepted_q;  // the filter took the move of the pick last cycle
   req_entry_t move_entry_sel;
 
   assign move_req_index = move_sel[IN_INDEX_W-1:0];
@@ -140,13 +145,24 @@ module sfx_in_filter_port
   // A stale or cancelled writeback drops its pin without writing, because the
   // entry it read may have been rewritten by a foreign snoop since. An unpinned
   // read moves to the CompAck table without a filter move.
-  assign filter.move_valid = move_sel[IN_INDEX_W] && move_entry_sel.pinned;
+  assign filter.move_valid = move_sel[IN_INDEX_W] && move_entry_sel.pinned && !move_accepted_q;
   assign filter.move_addr = move_entry_sel.addr;
   assign filter.move_pin = PIN_W'(PIN_IN_BASE) + PIN_W'(move_req_index);
   assign filter.move_pin_to = move_to_ack ? PIN_W'(PIN_ACK_BASE) + PIN_W'(move_ack_index) :
                               PIN_RELEASE;
 
-  assign move_taken = move_sel[IN_INDEX_W] && (!move_entry_sel.pinned || filter.move_ready);
+  // The filter's move_ready only sets a flop. The entry and the CompAck table
+  // see the move in the next cycle, while the pick still names the entry and
+  // the port stays idle, so a pinned move takes two cycles.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_accepted_q <= 1'b0;
+    end else begin
+      move_accepted_q <= filter.move_valid && filter.move_ready;
+    end
+  end
+
+  assign move_taken = move_accepted_q || (move_sel[IN_INDEX_W] && !move_entry_sel.pinned);
   assign move_valid = move_taken && move_to_ack;
   assign pin_drop_valid = move_taken && !move_to_ack;
   assign move_stall = filter.move_valid && !filter.move_ready;
@@ -154,7 +170,23 @@ module sfx_in_filter_port
   // ---------------------------------------------------------------------------
   // RESPONSES
   // ---------------------------------------------------------------------------
-  assign filter_rsp_mine = filter.rsp_valid && filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
-  assign filter_rsp_index = IN_INDEX_W'(filter.rsp_pin - PIN_W'(PIN_IN_BASE));
+  // Responses are registered before they reach the entries.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filter_rsp_mine <= 1'b0;
+    end else begin
+      filter_rsp_mine <= filter.rsp_valid && filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (filter.rsp_valid) begin
+      filter_rsp_index    <= IN_INDEX_W'(filter.rsp_pin - PIN_W'(PIN_IN_BASE));
+      filter_rsp_hit      <= filter.rsp_hit;
+      filter_rsp_evicting <= filter.rsp_evicting;
+      filter_rsp_way      <= filter.rsp_way;
+      filter_rsp_entry    <= filter.rsp_entry;
+    end
+  end
 
 endmodule

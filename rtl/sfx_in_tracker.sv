@@ -97,6 +97,47 @@ module sfx_in_tracker
   end
 
   // ---------------------------------------------------------------------------
+  // INPUT REGISTERS
+  // ---------------------------------------------------------------------------
+  // Responses and self-snoop results are taken into flops before they are
+  // matched to an entry, so that no input port reaches the entry flops or a
+  // group clock request. The three streams are never stalled.
+  logic             link_rsp_valid_q;
+  link_msg_t        link_rsp_q;
+  logic             fab_rsp_valid_q;
+  fab_rsp_t         fab_rsp_q;
+  logic             done_valid_q;
+  self_snoop_done_t done_q;
+
+  assign link_rsp_in.ready     = 1'b1;
+  assign fab_rsp_in.ready      = 1'b1;
+  assign self_snoop_done.ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_rsp_valid_q <= 1'b0;
+      fab_rsp_valid_q  <= 1'b0;
+      done_valid_q     <= 1'b0;
+    end else begin
+      link_rsp_valid_q <= link_rsp_in.valid;
+      fab_rsp_valid_q  <= fab_rsp_in.valid;
+      done_valid_q     <= self_snoop_done.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_rsp_in.valid) begin
+      link_rsp_q <= link_rsp_in.data;
+    end
+    if (fab_rsp_in.valid) begin
+      fab_rsp_q <= fab_rsp_in.data;
+    end
+    if (self_snoop_done.valid) begin
+      done_q <= self_snoop_done.data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // REQUEST ENTRY SELECTIONS
   // ---------------------------------------------------------------------------
   logic             [     ENTRIES-1:0] cam_valid;
@@ -217,6 +258,10 @@ module sfx_in_tracker
   logic                                filter_stall;
   logic                                filter_rsp_mine;
   logic             [  IN_INDEX_W-1:0] filter_rsp_index;
+  logic                                filter_rsp_hit;
+  logic                                filter_rsp_evicting;
+  logic             [FILTER_WAY_W-1:0] filter_rsp_way;
+  filter_entry_t                       filter_rsp_entry;
 
   // streams between the parts
   sfx_stream_if #(
@@ -334,7 +379,7 @@ module sfx_in_tracker
       .retire_has_next  (ack_retire_has_next),
       .retire_next      (ack_retire_next),
       .ack_valid        (ack_in_valid),
-      .ack              (link_rsp_in.data),
+      .ack              (link_rsp_q),
       .ack_ok           (ack_in_ok),
       .write_valid      (ack_write_valid),
       .write_ready      (ack_write_ready),
@@ -359,7 +404,7 @@ module sfx_in_tracker
       .ot_search        (ot_search),
       .fab_snp_out      (fab_snp_out),
       .answer_valid     (rsnp_answer_valid),
-      .answer           (fab_rsp_in.data),
+      .answer           (fab_rsp_q),
       .answer_ok        (rsnp_answer_ok),
       .data_valid       (fab_write_valid),
       .data             (fab_write),
@@ -450,26 +495,30 @@ module sfx_in_tracker
   sfx_in_filter_port #(
       .ENTRIES(ENTRIES)
   ) u_filter_port (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .socket_index    (socket_index_q),
-      .entry_q         (entry_q),
-      .write_sel       (write_sel),
-      .check_sel       (check_sel),
-      .move_sel        (move_sel),
-      .filter_accept   (filter_accept),
-      .filter_is_write (filter_is_write),
-      .filter_index    (filter_index),
-      .filter_stall    (filter_stall),
-      .filter_rsp_mine (filter_rsp_mine),
-      .filter_rsp_index(filter_rsp_index),
-      .move_valid      (move_valid),
-      .pin_drop_valid  (pin_drop_valid),
-      .move_stall      (move_stall),
-      .move_req_index  (move_req_index),
-      .move_ack_index  (move_ack_index),
-      .ack_write       (ack_write),
-      .filter          (filter)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .socket_index       (socket_index_q),
+      .entry_q            (entry_q),
+      .write_sel          (write_sel),
+      .check_sel          (check_sel),
+      .move_sel           (move_sel),
+      .filter_accept      (filter_accept),
+      .filter_is_write    (filter_is_write),
+      .filter_index       (filter_index),
+      .filter_stall       (filter_stall),
+      .filter_rsp_mine    (filter_rsp_mine),
+      .filter_rsp_index   (filter_rsp_index),
+      .filter_rsp_hit     (filter_rsp_hit),
+      .filter_rsp_evicting(filter_rsp_evicting),
+      .filter_rsp_way     (filter_rsp_way),
+      .filter_rsp_entry   (filter_rsp_entry),
+      .move_valid         (move_valid),
+      .pin_drop_valid     (pin_drop_valid),
+      .move_stall         (move_stall),
+      .move_req_index     (move_req_index),
+      .move_ack_index     (move_ack_index),
+      .ack_write          (ack_write),
+      .filter             (filter)
   );
 
   // ---------------------------------------------------------------------------
@@ -521,17 +570,20 @@ module sfx_in_tracker
       .fab_write_ok       (fab_write_ok),
       .fab_write_unmatched(fab_write_unmatched),
       .fab_write_tag      (fab_write_tag),
-      .link_rsp_in        (link_rsp_in),
+      .link_rsp_valid     (link_rsp_valid_q),
+      .link_rsp           (link_rsp_q),
       .ack_in_ok          (ack_in_ok),
       .ack_in_valid       (ack_in_valid),
       .link_cancel_ok     (link_cancel_ok),
       .link_rsp_tag       (link_rsp_tag),
-      .fab_rsp_in         (fab_rsp_in),
+      .fab_rsp_valid      (fab_rsp_valid_q),
+      .fab_rsp            (fab_rsp_q),
       .rsnp_answer_ok     (rsnp_answer_ok),
       .rsnp_answer_valid  (rsnp_answer_valid),
       .fab_rsp_mine       (fab_rsp_mine),
       .fab_rsp_tag        (fab_rsp_tag),
-      .self_snoop_done    (self_snoop_done),
+      .done_valid         (done_valid_q),
+      .done_data_index    (IN_INDEX_W'(done_q.index)),
       .done_ok            (done_ok),
       .done_index         (done_index),
       .alloc_valid        (alloc_valid),
@@ -627,15 +679,15 @@ module sfx_in_tracker
       .filter_index       (filter_index),
       .filter_rsp_mine    (filter_rsp_mine),
       .filter_rsp_index   (filter_rsp_index),
-      .filter_rsp_hit     (filter.rsp_hit),
-      .filter_rsp_evicting(filter.rsp_evicting),
-      .filter_rsp_way     (filter.rsp_way),
-      .filter_rsp_entry   (filter.rsp_entry),
+      .filter_rsp_hit     (filter_rsp_hit),
+      .filter_rsp_evicting(filter_rsp_evicting),
+      .filter_rsp_way     (filter_rsp_way),
+      .filter_rsp_entry   (filter_rsp_entry),
       .link_write_seen    (link_write_valid),
-      .link_rsp_seen      (link_rsp_in.valid),
+      .link_rsp_seen      (link_rsp_valid_q),
       .fab_write_head     (fab_write_valid),
-      .fab_rsp_seen       (fab_rsp_in.valid),
-      .done_valid         (self_snoop_done.valid),
+      .fab_rsp_seen       (fab_rsp_valid_q),
+      .done_valid         (done_valid_q),
       .link_write_ok      (link_write_ok),
       .link_write_snoop   (link_write_snoop),
       .link_write_tag     (link_write_tag),
@@ -648,10 +700,10 @@ module sfx_in_tracker
       .fab_write          (fab_write),
       .fab_rsp_mine       (fab_rsp_mine),
       .fab_rsp_tag        (fab_rsp_tag),
-      .fab_rsp            (fab_rsp_in.data),
+      .fab_rsp            (fab_rsp_q),
       .done_ok            (done_ok),
       .done_index         (done_index),
-      .done_data          (self_snoop_done.data),
+      .done_data          (done_q),
       .snoop_report_push  (snoop_report_push),
       .snoop_report       (snoop_report)
   );

@@ -1478,6 +1478,8 @@ module tb_inbound;
     repeat (n) @(posedge clk);
   endtask
 
+  // A remote snoop that backs off from a busy writeback shows no traffic
+  // between its searches, so quiet also needs every snoop credit back.
   task automatic wait_idle(int limit = 20000);
     int quiet = 0;
     for (int c = 0; c < limit; c++) begin
@@ -1486,7 +1488,7 @@ module tb_inbound;
           q_xs_rsp.size() == 0 && q_xs_dat.size() == 0 && q_fp_it_rsp.size() == 0 &&
           q_fp_it_dat.size() == 0 && q_fp_xs_snp.size() == 0 && q_fp_xs_rsp.size() == 0 &&
           r_snoop_q.size() == 0 && r_ack_q.size() == 0 && local_snoop_q.size() == 0 &&
-          htxn.size() == 0 && !r_busy())
+          htxn.size() == 0 && !r_busy() && snp_credits == link_snp_credits(SOCKETS))
         quiet++;
       else quiet = 0;
       if (quiet > 40) return;

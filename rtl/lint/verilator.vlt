@@ -65,6 +65,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'fab_write'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'link_write_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'fab_write_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'fab_rsp_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'link_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_decode.sv" -match "*'fab_rsp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_send.sv" -match "*'fab_req_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_send.sv" -match "*'link_rsp_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sfx_in_send.sv" -match "*'send_entry'*"
