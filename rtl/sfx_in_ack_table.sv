@@ -98,30 +98,18 @@ module sfx_in_ack_table
   // SELECTION
   // ---------------------------------------------------------------------------
   logic                         free_found;
-  logic                         write_found;
-  logic       [ACK_INDEX_W-1:0] write_index;
-  logic                         send_found;
-  logic       [ACK_INDEX_W-1:0] send_index;
-  logic                         done_found;
-  logic       [ACK_INDEX_W-1:0] done_index;
   logic                         match_found;
   logic       [ACK_INDEX_W-1:0] match_index;
 
   always_comb begin
     free_found  = 1'b0;
     alloc_index = '0;
-    done_found  = 1'b0;
-    done_index  = '0;
     match_found = 1'b0;
     match_index = '0;
     for (int k = ACK_SLOTS - 1; k >= 0; k--) begin
       if (entry_q[k].state == AK_FREE) begin
         free_found  = 1'b1;
         alloc_index = ACK_INDEX_W'(k);
-      end
-      if (entry_q[k].state == AK_DONE) begin
-        done_found = 1'b1;
-        done_index = ACK_INDEX_W'(k);
       end
       if ((entry_q[k].state == AK_WAIT_MOVE || entry_q[k].state == AK_WAIT_ACK) &&
           !entry_q[k].ack_seen && entry_q[k].link_ok &&
@@ -131,10 +119,6 @@ module sfx_in_ack_table
       end
     end
   end
-
-  // The table ports rotate, so that no grant waits forever for its turn.
-  logic [ACK_INDEX_W-1:0] write_pointer_q;
-  logic [ACK_INDEX_W-1:0] send_pointer_q;
 
   // index arithmetic wraps at the table size, which need not be a power of two
   function automatic logic [ACK_INDEX_W-1:0] wrap_add(logic [ACK_INDEX_W-1:0] base,
@@ -166,30 +150,77 @@ module sfx_in_ack_table
     return (|upper) ? lowest(upper) : lowest(vec);
   endfunction
 
-  logic [ACK_SLOTS-1:0] want_write;
-  logic [ACK_SLOTS-1:0] want_send;
+  function automatic logic [ACK_SLOTS-1:0] one_hot(logic [ACK_INDEX_W:0] sel);
+    return sel[ACK_INDEX_W] ? ACK_SLOTS'(1) << sel[ACK_INDEX_W-1:0] : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PICKS ONE CYCLE AHEAD
+  // ---------------------------------------------------------------------------
+  // The filter write and home CompAck ports serve an entry picked in the
+  // cycle before, and rotate so that no grant waits forever for its turn. An
+  // entry leaves AK_WRITE and AK_SEND only through its port, so a pick stays
+  // wanted until it is taken. A done entry retires in the cycle after its pick.
+  typedef enum int {
+    ACK_PORT_WRITE,
+    ACK_PORT_SEND,
+    ACK_PORTS
+  } port_e;
+
+  logic [  ACK_SLOTS-1:0] want        [ACK_PORTS];
+  logic [ACK_INDEX_W-1:0] pointer_q   [ACK_PORTS];
+  logic [  ACK_INDEX_W:0] pick_q      [ACK_PORTS];
+  logic [  ACK_PORTS-1:0] granted;
+  logic [  ACK_PORTS-1:0] stalled;
+  logic [  ACK_SLOTS-1:0] is_done;
+  logic [  ACK_INDEX_W:0] done_pick_q;
+  logic                   write_found;
+  logic [ACK_INDEX_W-1:0] write_index;
+  logic                   send_found;
+  logic [ACK_INDEX_W-1:0] send_index;
+  logic                   done_found;
+  logic [ACK_INDEX_W-1:0] done_index;
 
   always_comb begin
     for (int k = 0; k < ACK_SLOTS; k++) begin
-      want_write[k] = entry_q[k].state == AK_WRITE && entry_q[k].pinned;
-      want_send[k]  = entry_q[k].state == AK_SEND;
+      want[ACK_PORT_WRITE][k] = entry_q[k].state == AK_WRITE && entry_q[k].pinned;
+      want[ACK_PORT_SEND][k]  = entry_q[k].state == AK_SEND;
+      is_done[k]              = entry_q[k].state == AK_DONE;
     end
   end
 
-  assign {write_found, write_index} = rotate(want_write, write_pointer_q);
-  assign {send_found, send_index}   = rotate(want_send, send_pointer_q);
+  assign {write_found, write_index} = pick_q[ACK_PORT_WRITE];
+  assign {send_found, send_index} = pick_q[ACK_PORT_SEND];
+  assign {done_found, done_index} = done_pick_q;
+
+  assign granted[ACK_PORT_WRITE] = write_valid && write_ready;
+  assign granted[ACK_PORT_SEND] = rsp_valid && rsp_ready;
+  assign stalled[ACK_PORT_WRITE] = write_valid && !write_ready;
+  assign stalled[ACK_PORT_SEND] = rsp_valid && !rsp_ready;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < ACK_PORTS; p++) begin
+      if (!rst_n) begin
+        pick_q[p]    <= '0;
+        pointer_q[p] <= '0;
+      end else begin
+        if (!pick_q[p][ACK_INDEX_W] || granted[p]) begin
+          pick_q[p] <= rotate(want[p] & ~one_hot(pick_q[p]), pointer_q[p]);
+        end
+        if (granted[p]) begin
+          pointer_q[p] <= wrap_add(pick_q[p][ACK_INDEX_W-1:0], ACK_INDEX_W'(1));
+        end else if (stalled[p]) begin
+          pointer_q[p] <= pick_q[p][ACK_INDEX_W-1:0];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_pointer_q <= '0;
-      send_pointer_q  <= '0;
+      done_pick_q <= '0;
     end else begin
-      if (write_valid) begin
-        write_pointer_q <= write_ready ? wrap_add(write_index, ACK_INDEX_W'(1)) : write_index;
-      end
-      if (rsp_valid) begin
-        send_pointer_q <= rsp_ready ? wrap_add(send_index, ACK_INDEX_W'(1)) : send_index;
-      end
+      done_pick_q <= lowest(is_done & ~one_hot(done_pick_q));
     end
   end
 
@@ -313,7 +344,7 @@ module sfx_in_ack_table
           end
         end
         AK_DONE: begin
-          if (done_index == ACK_INDEX_W'(k)) begin
+          if (done_found && done_index == ACK_INDEX_W'(k)) begin
             entry_d[k].state  = AK_FREE;
             entry_d[k].in_cam = 1'b0;
           end

@@ -67,8 +67,8 @@ module sfx_in_rsnp
     logic [BACKOFF_W-1:0] backoff;
   } rsnp_entry_t;
 
-  rsnp_entry_t                    entry_q          [SNOOP_ENTRIES];
-  rsnp_entry_t                    entry_d          [SNOOP_ENTRIES];
+  rsnp_entry_t                    entry_q      [SNOOP_ENTRIES];
+  rsnp_entry_t                    entry_d      [SNOOP_ENTRIES];
 
   // ---------------------------------------------------------------------------
   // SELECTION
@@ -77,22 +77,8 @@ module sfx_in_rsnp
   logic        [RSNP_INDEX_W-1:0] free_index;
   logic                           search_found;
   logic        [RSNP_INDEX_W-1:0] search_index;
-  logic                           snoop_found;
-  logic        [RSNP_INDEX_W-1:0] snoop_index;
-  logic                           rsp_found;
-  logic        [RSNP_INDEX_W-1:0] rsp_index;
-  logic                           job_found;
-  logic        [RSNP_INDEX_W-1:0] job_index;
   logic                           done_found;
   logic        [RSNP_INDEX_W-1:0] done_index;
-
-  // The ports rotate, so that no entry waits forever under backpressure. A
-  // port that offered and was not taken starts at the same entry next cycle,
-  // so its output holds until accepted.
-  logic        [RSNP_INDEX_W-1:0] search_pointer_q;
-  logic        [RSNP_INDEX_W-1:0] snoop_pointer_q;
-  logic        [RSNP_INDEX_W-1:0] rsp_pointer_q;
-  logic        [RSNP_INDEX_W-1:0] job_pointer_q;
 
   function automatic logic [RSNP_INDEX_W:0] lowest(logic [SNOOP_ENTRIES-1:0] vec);
     logic [RSNP_INDEX_W:0] result;
@@ -113,49 +99,104 @@ module sfx_in_rsnp
     return (|upper) ? lowest(upper) : lowest(vec);
   endfunction
 
+  function automatic logic [SNOOP_ENTRIES-1:0] one_hot(logic [RSNP_INDEX_W:0] sel);
+    return sel[RSNP_INDEX_W] ? SNOOP_ENTRIES'(1) << sel[RSNP_INDEX_W-1:0] : '0;
+  endfunction
+
   logic [SNOOP_ENTRIES-1:0] is_free;
   logic [SNOOP_ENTRIES-1:0] is_done;
   logic [SNOOP_ENTRIES-1:0] want_search;
-  logic [SNOOP_ENTRIES-1:0] want_snoop;
-  logic [SNOOP_ENTRIES-1:0] want_rsp;
-  logic [SNOOP_ENTRIES-1:0] want_job;
 
   always_comb begin
     for (int s = 0; s < SNOOP_ENTRIES; s++) begin
       is_free[s]     = entry_q[s].state == RS_FREE;
       is_done[s]     = entry_q[s].state == RS_DONE;
       want_search[s] = entry_q[s].state == RS_SEARCH || entry_q[s].state == RS_RESEARCH;
-      want_snoop[s]  = entry_q[s].state == RS_SNOOP;
-      want_rsp[s]    = entry_q[s].state == RS_REPLY_RSP;
-      want_job[s]    = entry_q[s].state == RS_REPLY_DATA;
     end
   end
 
-  assign {free_found, free_index}     = lowest(is_free);
-  assign {done_found, done_index}     = lowest(is_done);
+  assign {free_found, free_index} = lowest(is_free);
+  assign {done_found, done_index} = lowest(is_done);
+
+  // The search port takes a request every cycle, so its pick rotates on
+  // every grant.
+  logic [RSNP_INDEX_W-1:0] search_pointer_q;
+
   assign {search_found, search_index} = rotate(want_search, search_pointer_q);
-  assign {snoop_found, snoop_index}   = rotate(want_snoop, snoop_pointer_q);
-  assign {rsp_found, rsp_index}       = rotate(want_rsp, rsp_pointer_q);
-  assign {job_found, job_index}       = rotate(want_job, job_pointer_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       search_pointer_q <= '0;
-      snoop_pointer_q  <= '0;
-      rsp_pointer_q    <= '0;
-      job_pointer_q    <= '0;
-    end else begin
-      if (search_found) begin
-        search_pointer_q <= search_index + 1'b1;
-      end
-      if (fab_snp_out.valid) begin
-        snoop_pointer_q <= fab_snp_out.ready ? snoop_index + 1'b1 : snoop_index;
-      end
-      if (rsp_valid) begin
-        rsp_pointer_q <= rsp_ready ? rsp_index + 1'b1 : rsp_index;
-      end
-      if (job_valid) begin
-        job_pointer_q <= job_ready ? job_index + 1'b1 : job_index;
+    end else if (search_found) begin
+      search_pointer_q <= search_index + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PICKS ONE CYCLE AHEAD
+  // ---------------------------------------------------------------------------
+  // The snoop, reply and data job ports serve an entry picked in the cycle
+  // before, so their outputs come from the pick flops and the entry flops.
+  // A pick stays until its port takes it, and the next pick leaves out the
+  // entry being served. A reply or job is withdrawn when its home becomes
+  // unreachable, and that entry leaves the port's state on its own.
+  typedef enum int {
+    RSNP_PORT_SNOOP,
+    RSNP_PORT_REPLY,
+    RSNP_PORT_JOB,
+    RSNP_PORTS
+  } port_e;
+
+  logic [SNOOP_ENTRIES-1:0] want        [RSNP_PORTS];
+  logic [ RSNP_INDEX_W-1:0] pointer_q   [RSNP_PORTS];
+  logic [   RSNP_INDEX_W:0] pick_q      [RSNP_PORTS];
+  logic [   RSNP_INDEX_W:0] pick_next   [RSNP_PORTS];
+  logic [   RSNP_PORTS-1:0] pick_live;
+  logic [   RSNP_PORTS-1:0] granted;
+  logic [   RSNP_PORTS-1:0] stalled;
+  logic [ RSNP_INDEX_W-1:0] snoop_index;
+  logic [ RSNP_INDEX_W-1:0] rsp_index;
+  logic [ RSNP_INDEX_W-1:0] job_index;
+
+  always_comb begin
+    for (int s = 0; s < SNOOP_ENTRIES; s++) begin
+      want[RSNP_PORT_SNOOP][s] = entry_q[s].state == RS_SNOOP;
+      want[RSNP_PORT_REPLY][s] = entry_q[s].state == RS_REPLY_RSP;
+      want[RSNP_PORT_JOB][s]   = entry_q[s].state == RS_REPLY_DATA;
+    end
+    for (int p = 0; p < RSNP_PORTS; p++) begin
+      pick_live[p] = pick_q[p][RSNP_INDEX_W] && want[p][pick_q[p][RSNP_INDEX_W-1:0]];
+      pick_next[p] = rotate(want[p] & ~(pick_live[p] ? one_hot(pick_q[p]) : '0), pointer_q[p]);
+    end
+  end
+
+  assign snoop_index = pick_q[RSNP_PORT_SNOOP][RSNP_INDEX_W-1:0];
+  assign rsp_index   = pick_q[RSNP_PORT_REPLY][RSNP_INDEX_W-1:0];
+  assign job_index   = pick_q[RSNP_PORT_JOB][RSNP_INDEX_W-1:0];
+
+  always_comb begin
+    granted[RSNP_PORT_SNOOP] = fab_snp_out.valid && fab_snp_out.ready;
+    granted[RSNP_PORT_REPLY] = rsp_valid && rsp_ready;
+    granted[RSNP_PORT_JOB]   = job_valid && job_ready;
+    stalled[RSNP_PORT_SNOOP] = fab_snp_out.valid && !fab_snp_out.ready;
+    stalled[RSNP_PORT_REPLY] = rsp_valid && !rsp_ready;
+    stalled[RSNP_PORT_JOB]   = job_valid && !job_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < RSNP_PORTS; p++) begin
+      if (!rst_n) begin
+        pick_q[p]    <= '0;
+        pointer_q[p] <= '0;
+      end else begin
+        if (!pick_live[p] || granted[p]) begin
+          pick_q[p] <= pick_next[p];
+        end
+        if (granted[p]) begin
+          pointer_q[p] <= pick_q[p][RSNP_INDEX_W-1:0] + 1'b1;
+        end else if (stalled[p]) begin
+          pointer_q[p] <= pick_q[p][RSNP_INDEX_W-1:0];
+        end
       end
     end
   end
@@ -163,34 +204,54 @@ module sfx_in_rsnp
   // ---------------------------------------------------------------------------
   // PORTS
   // ---------------------------------------------------------------------------
-  logic                    search_wait_q;
-  logic [RSNP_INDEX_W-1:0] search_wait_index_q;
-  logic                    accept;
-  tag_t                    answer_tag;
-  tag_t                    data_tag;
+  logic accept;
+  tag_t answer_tag;
+  tag_t data_tag;
 
   assign link_snp_in.ready = rst_n && free_found;
   assign accept = link_snp_in.valid && link_snp_in.ready;
 
-  assign ot_search.req_valid  = search_found;
-  assign ot_search.req_addr   = entry_q[search_index].addr;
-  assign ot_search.req_take   = 1'b1;
-  assign ot_search.req_socket = entry_q[search_index].socket;
-  assign ot_search.req_tag    = entry_q[search_index].src_tag;
-  assign ot_search.req_meta   = DMETA_SNP_I;
+  // The search request leaves from flops, a cycle after the pick, and its
+  // answer comes back in the cycle after that.
+  logic                          search_issue_q;
+  logic       [RSNP_INDEX_W-1:0] search_issue_index_q;
+  line_addr_t                    search_addr_q;
+  socket_t                       search_socket_q;
+  tag_t                          search_tag_q;
+  logic                          search_wait_q;
+  logic       [RSNP_INDEX_W-1:0] search_wait_index_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      search_wait_q       <= 1'b0;
-      search_wait_index_q <= '0;
+      search_issue_q       <= 1'b0;
+      search_issue_index_q <= '0;
+      search_wait_q        <= 1'b0;
+      search_wait_index_q  <= '0;
     end else begin
-      search_wait_q       <= search_found;
-      search_wait_index_q <= search_index;
+      search_issue_q       <= search_found;
+      search_issue_index_q <= search_index;
+      search_wait_q        <= search_issue_q;
+      search_wait_index_q  <= search_issue_index_q;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (search_found) begin
+      search_addr_q   <= entry_q[search_index].addr;
+      search_socket_q <= entry_q[search_index].socket;
+      search_tag_q    <= entry_q[search_index].src_tag;
+    end
+  end
+
+  assign ot_search.req_valid  = search_issue_q;
+  assign ot_search.req_addr   = search_addr_q;
+  assign ot_search.req_take   = 1'b1;
+  assign ot_search.req_socket = search_socket_q;
+  assign ot_search.req_tag    = search_tag_q;
+  assign ot_search.req_meta   = DMETA_SNP_I;
+
   always_comb begin
-    fab_snp_out.valid = snoop_found;
+    fab_snp_out.valid = pick_live[RSNP_PORT_SNOOP];
     fab_snp_out.data.op = (entry_q[snoop_index].op == OP_W'(LSNP_INV)) ? FSNP_INV : FSNP_SHARED;
     fab_snp_out.data.addr = entry_q[snoop_index].addr;
     fab_snp_out.data.self_snoop = 1'b0;
@@ -203,7 +264,7 @@ module sfx_in_rsnp
   // A reply to a home whose link went down is withdrawn even while stalled,
   // because the entry then frees without sending it.
   always_comb begin
-    rsp_valid = rsp_found && !isolated && socket_usable[entry_q[rsp_index].socket];
+    rsp_valid = pick_live[RSNP_PORT_REPLY] && !isolated && socket_usable[entry_q[rsp_index].socket];
     rsp.socket = entry_q[rsp_index].socket;
     rsp.vc = VC_RSP;
     rsp.op        = entry_q[rsp_index].answer_poison ? OP_W'(LRSP_SNP_POISON) :
@@ -216,7 +277,7 @@ module sfx_in_rsnp
   end
 
   always_comb begin
-    job_valid = job_found && !isolated && socket_usable[entry_q[job_index].socket];
+    job_valid = pick_live[RSNP_PORT_JOB] && !isolated && socket_usable[entry_q[job_index].socket];
     job.buffer = BUF_SNP;
     job.index = IN_INDEX_W'(job_index);
     job.socket = entry_q[job_index].socket;
@@ -273,7 +334,7 @@ module sfx_in_rsnp
           end
         end
         RS_SNOOP: begin
-          if (fab_snp_out.valid && fab_snp_out.ready && snoop_index == RSNP_INDEX_W'(s)) begin
+          if (granted[RSNP_PORT_SNOOP] && snoop_index == RSNP_INDEX_W'(s)) begin
             entry_d[s].state = RS_ANSWER_WAIT;
           end
         end
@@ -322,14 +383,14 @@ module sfx_in_rsnp
         RS_REPLY_RSP: begin
           if (isolated || !socket_usable[entry_q[s].socket]) begin
             entry_d[s].state = RS_DONE;
-          end else if (rsp_valid && rsp_ready && rsp_index == RSNP_INDEX_W'(s)) begin
+          end else if (granted[RSNP_PORT_REPLY] && rsp_index == RSNP_INDEX_W'(s)) begin
             entry_d[s].state = RS_DONE;
           end
         end
         RS_REPLY_DATA: begin
           if (isolated || !socket_usable[entry_q[s].socket]) begin
             entry_d[s].state = RS_DONE;
-          end else if (job_valid && job_ready && job_index == RSNP_INDEX_W'(s)) begin
+          end else if (granted[RSNP_PORT_JOB] && job_index == RSNP_INDEX_W'(s)) begin
             entry_d[s].state = RS_REPLY_BUSY;
           end
         end
