@@ -4,6 +4,7 @@ rtl/chk/sfx_fabric_port_chk.sv
 rtl/chk/sfx_filter_chk.sv
 rtl/chk/sfx_in_fifo_chk.sv
 rtl/chk/sfx_in_req_entries_chk.sv
+rtl/chk/sfx_in_req_picks_chk.sv
 rtl/chk/sfx_in_tracker_chk.sv
 rtl/chk/sfx_link_chk.sv
 rtl/chk/sfx_link_rx_chk.sv

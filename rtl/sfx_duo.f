@@ -48,6 +48,8 @@ rtl/sfx_in_decode.sv
 rtl/sfx_in_fifo.sv
 rtl/sfx_in_filter_port.sv
 rtl/sfx_in_home_ack.sv
+rtl/sfx_in_req_picks.sv
+rtl/sfx_in_req_clocks.sv
 rtl/sfx_in_req_entries.sv
 rtl/sfx_in_rsnp.sv
 rtl/sfx_in_send.sv

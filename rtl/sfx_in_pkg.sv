@@ -108,6 +108,19 @@ package sfx_in_pkg;
     logic [ACK_INDEX_W-1:0] ack_index;
   } req_entry_t;
 
+  // ports of the request entries, each served by a pick made a cycle ahead
+  typedef enum int {
+    PORT_SEARCH,
+    PORT_FAB_REQ,
+    PORT_LINK_RSP,
+    PORT_SEND,
+    PORT_FAB_JOB,
+    PORT_WRITE,
+    PORT_CHECK,
+    PORT_MOVE,
+    PORTS
+  } in_port_e;
+
   // requester socket as a remote index, the presence bit of the socket
   function automatic logic [SOCKET_W-1:0] remote_index(socket_t s, socket_t self, int sockets);
     return SOCKET_W'((s - self - 1'b1) & SOCKET_W'(sockets - 1));

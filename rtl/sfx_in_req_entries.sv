@@ -119,218 +119,72 @@ module sfx_in_req_entries
 );
 
   localparam int GROUP_ENTRIES = ENTRIES / GROUPS;
-  localparam int GROUP_SHIFT = $clog2(GROUP_ENTRIES);  // index bits within a group
-  localparam int GROUP_W = $clog2(GROUPS);
 
   // ---------------------------------------------------------------------------
-  // STATE CLASSES AND SELECTION
+  // PICKS
   // ---------------------------------------------------------------------------
-  function automatic logic [IN_INDEX_W:0] lowest(logic [ENTRIES-1:0] vec);
-    logic [IN_INDEX_W:0] result;
-    result = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (vec[i]) begin
-        result = {1'b1, IN_INDEX_W'(i)};
-      end
-    end
-    return result;
-  endfunction
-
-  logic [ENTRIES-1:0] want_search;
-  logic [ENTRIES-1:0] want_fab_req;
-  logic [ENTRIES-1:0] want_link_rsp;
-  logic [ENTRIES-1:0] want_send;
-  logic [ENTRIES-1:0] send_soon;
-  logic [ENTRIES-1:0] want_fab_job;
-  logic [ENTRIES-1:0] want_filter_write;
-  logic [ENTRIES-1:0] want_filter_check;
-  logic [ENTRIES-1:0] want_filter_move;
-  logic [ENTRIES-1:0] is_done;
-
-  logic [ENTRIES-1:0] is_free;
-  logic [ENTRIES-1:0] fab_head_hit;  // home data at the fabric queue head names the entry
-
-  assign fab_head_hit = (fab_write_head && fab_write_tag.space == TAG_IN &&
-                         fab_write.op == FDAT_DATA) ? ENTRIES'(1) << fab_write_tag.index : '0;
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      req_state_e st;
-      logic usable;
-      st = entry_q[i].state;
-      usable = socket_usable[entry_q[i].socket];
-      is_free[i] = st == RQ_FREE;
-      want_search[i] = st == RQ_XS_SEARCH || st == RQ_WB_SEARCH;
-      want_fab_req[i] = st == RQ_RD_ISSUE || st == RQ_WB_REQ;
-      // a response to a socket whose link went down is withdrawn, even while stalled
-      want_link_rsp[i]     = usable && (st == RQ_ERR_RSP || st == RQ_RD_ERR_RSP ||
-                                        st == RQ_WB_PULL || st == RQ_WB_COMP);
-      want_send[i] = st == RQ_RD_SEND;
-      send_soon[i] = st == RQ_RD_WAIT && entry_q[i].done_seen &&
-                     (entry_q[i].data_seen || (entry_q[i].data_beat0 && fab_head_hit[i]));
-      want_fab_job[i] = st == RQ_RD_FWD || st == RQ_WB_SEND || st == RQ_WB_CANCEL_SEND;
-      want_filter_write[i] = entry_q[i].pinned && (st == RQ_RD_ERR_RELEASE || st == RQ_WB_WRITE);
-      want_filter_check[i] = st == RQ_WB_CHECK;
-      want_filter_move[i] = st == RQ_RD_MOVE ||
-                            (entry_q[i].pinned && (st == RQ_WB_RELEASE || st == RQ_WB_CANCEL_RELEASE));
-      is_done[i] = st == RQ_DONE;
-      cam_valid[i] = entry_q[i].in_cam;
-      cam_has_next[i] = entry_q[i].has_next;
-      cam_next[i] = entry_q[i].next;
-      parked[i] = st == RQ_PARK;
-      cam_addr[i] = entry_q[i].addr;
-    end
-  end
-
-  // Retirement takes the lowest entry, so light load keeps the upper groups
-  // gated. The ports rotate, so that no entry waits forever.
-  function automatic logic [IN_INDEX_W:0] rotate(logic [ENTRIES-1:0] vec,
-                                                 logic [IN_INDEX_W-1:0] pointer);
-    logic [ENTRIES-1:0] upper;
-    upper = vec & ~((ENTRIES'(1) << pointer) - 1'b1);
-    return (|upper) ? lowest(upper) : lowest(vec);
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] one_hot(logic [IN_INDEX_W:0] sel);
-    return sel[IN_INDEX_W] ? ENTRIES'(1) << sel[IN_INDEX_W-1:0] : '0;
-  endfunction
-
-  typedef enum int {
-    PORT_SEARCH,
-    PORT_FAB_REQ,
-    PORT_LINK_RSP,
-    PORT_SEND,
-    PORT_FAB_JOB,
-    PORT_WRITE,
-    PORT_CHECK,
-    PORT_MOVE,
-    PORTS
-  } port_e;
-
-  logic [IN_INDEX_W-1:0] pointer_q[PORTS];
-  logic [PORTS-1:0] granted;
-  logic [PORTS-1:0] stalled;  // offered on an output and not taken
-  logic [IN_INDEX_W-1:0] granted_index[PORTS];
-  logic [ENTRIES-1:0] want[PORTS];
-  logic [ENTRIES-1:0] soon[PORTS];  // wants the port from the next cycle on
-  logic [IN_INDEX_W:0] pick_q[PORTS];
-  logic [IN_INDEX_W:0] pick_next[PORTS];
-  logic [PORTS-1:0] pick_live;
+  logic [IN_INDEX_W:0] pick_q        [PORTS];
+  logic                link_rsp_live;
+  logic                send_live;
+  logic [   PORTS-1:0] granted;
   logic [IN_INDEX_W:0] done_sel;
+  logic                move_taken;
 
-  // ---------------------------------------------------------------------------
-  // PICKS ONE CYCLE AHEAD
-  // ---------------------------------------------------------------------------
-  // Every port serves an entry picked in the cycle before from registered
-  // state, so a pick never acts in the cycle it is made. A pick stays until
-  // its port takes it, and the next pick leaves out the entry being served.
-  // An entry leaves a port's states only through that port, except that a
-  // link response is withdrawn when its socket becomes unusable.
-  //
-  // Entries that are certain to want a port in the next cycle are picked
-  // with those that want it now, which keeps the read path as short as with
-  // a pick in the same cycle: a read that has its data and self-snoop result
-  // goes to the send port, and a new read with no older request for its line
-  // goes to the fabric request port.
-  always_comb begin
-    want[PORT_SEARCH]   = want_search;
-    want[PORT_FAB_REQ]  = want_fab_req;
-    want[PORT_LINK_RSP] = want_link_rsp;
-    want[PORT_SEND]     = want_send;
-    want[PORT_FAB_JOB]  = want_fab_job;
-    want[PORT_WRITE]    = want_filter_write;
-    want[PORT_CHECK]    = want_filter_check;
-    want[PORT_MOVE]     = want_filter_move;
-    for (int p = 0; p < PORTS; p++) begin
-      soon[p] = '0;
-    end
-    soon[PORT_SEND] = send_soon;
-    if (alloc_valid && !alloc_not_home && !alloc_park && !alloc_xs_busy) begin
-      if (alloc_msg.op == OP_W'(LREQ_WB)) begin
-        soon[PORT_CHECK][alloc_index] = 1'b1;
-      end else begin
-        soon[PORT_FAB_REQ][alloc_index] = 1'b1;
-      end
-    end
-  end
+  assign move_taken = move_valid || pin_drop_valid;
 
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      pick_live[p] = pick_q[p][IN_INDEX_W];
-    end
-    pick_live[PORT_LINK_RSP] = pick_q[PORT_LINK_RSP][IN_INDEX_W] &&
-                               want_link_rsp[pick_q[PORT_LINK_RSP][IN_INDEX_W-1:0]];
-    pick_live[PORT_SEND] = pick_q[PORT_SEND][IN_INDEX_W] &&
-                           want_send[pick_q[PORT_SEND][IN_INDEX_W-1:0]];
-    for (int p = 0; p < PORTS; p++) begin
-      pick_next[p] =
-          rotate((want[p] | soon[p]) & ~(pick_live[p] ? one_hot(pick_q[p]) : '0), pointer_q[p]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PORTS; p++) begin
-      if (!rst_n) begin
-        pick_q[p] <= '0;
-      end else if (!pick_live[p] || granted[p]) begin
-        pick_q[p] <= pick_next[p];
-      end
-    end
-  end
+  sfx_in_req_picks #(
+      .ENTRIES(ENTRIES)
+  ) u_picks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .entry_q(entry_q),
+      .socket_usable(socket_usable),
+      .alloc_valid(alloc_valid),
+      .alloc_index(alloc_index),
+      .alloc_direct(!alloc_not_home && !alloc_park && !alloc_xs_busy),
+      .alloc_wb(alloc_msg.op == OP_W'(LREQ_WB)),
+      .fab_head_data(fab_write_head && fab_write_tag.space == TAG_IN && fab_write.op == FDAT_DATA),
+      .fab_head_index(fab_write_tag.index),
+      .recheck_issue(recheck_issue),
+      .fab_req_ready(fab_req_ready),
+      .req_link_rsp(req_link_rsp),
+      .link_rsp_ready(link_rsp_ready),
+      .send_accept(send_accept),
+      .fab_job_ready(fab_job_ready),
+      .filter_accept(filter_accept),
+      .filter_stall(filter_stall),
+      .filter_is_write(filter_is_write),
+      .filter_index(filter_index),
+      .move_taken(move_taken),
+      .move_stall(move_stall),
+      .move_req_index(move_req_index),
+      .pick_q(pick_q),
+      .link_rsp_live(link_rsp_live),
+      .send_live(send_live),
+      .granted(granted),
+      .free_sel(free_sel),
+      .done_sel(done_sel)
+  );
 
   assign search_sel   = pick_q[PORT_SEARCH];
   assign fab_req_sel  = pick_q[PORT_FAB_REQ];
-  assign link_rsp_sel = {pick_live[PORT_LINK_RSP], pick_q[PORT_LINK_RSP][IN_INDEX_W-1:0]};
-  assign send_sel     = {pick_live[PORT_SEND], pick_q[PORT_SEND][IN_INDEX_W-1:0]};
+  assign link_rsp_sel = {link_rsp_live, pick_q[PORT_LINK_RSP][IN_INDEX_W-1:0]};
+  assign send_sel     = {send_live, pick_q[PORT_SEND][IN_INDEX_W-1:0]};
   assign fab_job_sel  = pick_q[PORT_FAB_JOB];
   assign write_sel    = pick_q[PORT_WRITE];
   assign check_sel    = pick_q[PORT_CHECK];
   assign move_sel     = pick_q[PORT_MOVE];
 
-  // An entry in the done state retires in the cycle after its pick.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_sel <= '0;
-    end else begin
-      done_sel <= lowest(is_done & ~one_hot(done_sel));
-    end
-  end
-
+  // ---------------------------------------------------------------------------
+  // LINE CAM AND WAKE LISTS
+  // ---------------------------------------------------------------------------
   always_comb begin
-    granted[PORT_SEARCH]         = recheck_issue;
-    granted_index[PORT_SEARCH]   = search_sel[IN_INDEX_W-1:0];
-    granted[PORT_FAB_REQ]        = fab_req_sel[IN_INDEX_W] && fab_req_ready;
-    granted_index[PORT_FAB_REQ]  = fab_req_sel[IN_INDEX_W-1:0];
-    granted[PORT_LINK_RSP]       = req_link_rsp && link_rsp_ready;
-    granted_index[PORT_LINK_RSP] = link_rsp_sel[IN_INDEX_W-1:0];
-    granted[PORT_SEND]           = send_accept;
-    granted_index[PORT_SEND]     = send_sel[IN_INDEX_W-1:0];
-    granted[PORT_FAB_JOB]        = fab_job_sel[IN_INDEX_W] && fab_job_ready;
-    granted_index[PORT_FAB_JOB]  = fab_job_sel[IN_INDEX_W-1:0];
-    granted[PORT_WRITE]          = filter_accept && filter_is_write;
-    granted_index[PORT_WRITE]    = filter_index;
-    granted[PORT_CHECK]          = filter_accept && !filter_is_write;
-    granted_index[PORT_CHECK]    = filter_index;
-    granted[PORT_MOVE]           = move_valid || pin_drop_valid;
-    granted_index[PORT_MOVE]     = move_req_index;
-    stalled                      = '0;
-    stalled[PORT_FAB_REQ]        = fab_req_sel[IN_INDEX_W] && !fab_req_ready;
-    stalled[PORT_LINK_RSP]       = req_link_rsp && !link_rsp_ready;
-    stalled[PORT_FAB_JOB]        = fab_job_sel[IN_INDEX_W] && !fab_job_ready;
-    stalled[PORT_WRITE]          = filter_stall && filter_is_write;
-    stalled[PORT_CHECK]          = filter_stall && !filter_is_write;
-    stalled[PORT_MOVE]           = move_stall;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PORTS; p++) begin
-      if (!rst_n) begin
-        pointer_q[p] <= '0;
-      end else if (granted[p]) begin
-        pointer_q[p] <= granted_index[p] + 1'b1;
-      end else if (stalled[p]) begin
-        pointer_q[p] <= granted_index[p];
-      end
+    for (int i = 0; i < ENTRIES; i++) begin
+      cam_valid[i]    = entry_q[i].in_cam;
+      cam_has_next[i] = entry_q[i].has_next;
+      cam_next[i]     = entry_q[i].next;
+      cam_addr[i]     = entry_q[i].addr;
+      parked[i]       = entry_q[i].state == RQ_PARK;
     end
   end
 
@@ -621,241 +475,62 @@ module sfx_in_req_entries
   end
 
   // ---------------------------------------------------------------------------
-  // FREE ENTRY
+  // WRITE ENABLES AND CLOCK REQUESTS
   // ---------------------------------------------------------------------------
-  // The lowest free entry is found a cycle ahead. Entries leave the free state
-  // only by allocation and enter it only by retirement, so this cycle's free
-  // entries less the allocated one and plus the retired one are exactly the
-  // next cycle's, and one allocation per cycle is kept.
-  logic [ENTRIES-1:0] free_next;
-
-  always_comb begin
-    free_next = is_free;
-    if (alloc_valid) begin
-      free_next[alloc_index] = 1'b0;
-    end
-    if (done_sel[IN_INDEX_W]) begin
-      free_next[done_sel[IN_INDEX_W-1:0]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      free_sel <= {1'b1, IN_INDEX_W'(0)};
-    end else begin
-      free_sel <= lowest(free_next);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // CLOCK REQUESTS
-  // ---------------------------------------------------------------------------
-  // An entry is written when an event names its index or when one of its own
-  // drain conditions holds. Neither waits for the next-state logic.
-  typedef enum int {
-    EV_ALLOC,
-    EV_APPEND,
-    EV_RECHECK,
-    EV_RECHECK_RESULT,
-    EV_LINK_RSP,
-    EV_FAB_REQ,
-    EV_LINK_WRITE,
-    EV_LINK_CANCEL,
-    EV_DONE,
-    EV_FAB_WRITE,
-    EV_FAB_RSP,
-    EV_FAB_JOB,
-    EV_FAB_DONE,
-    EV_SEND,
-    EV_LINK_DONE,
-    EV_MOVE,
-    EV_FILTER,
-    EV_FILTER_RSP,
-    EV_RETIRE,
-    EV_WAKE_REQ,
-    EV_WAKE_ACK,
-    EVENTS
-  } event_e;
-
-  logic [    EVENTS-1:0] event_valid;
-  logic [IN_INDEX_W-1:0] event_index [EVENTS];
-  logic [   ENTRIES-1:0] event_hit;
-  logic [   ENTRIES-1:0] drain;
-
-  always_comb begin
-    event_valid[EV_ALLOC] = alloc_valid;
-    event_index[EV_ALLOC] = alloc_index;
-    event_valid[EV_APPEND] = alloc_valid && alloc_park && !alloc_tail_is_ack;
-    event_index[EV_APPEND] = alloc_tail_index;
-    event_valid[EV_RECHECK] = recheck_issue;
-    event_index[EV_RECHECK] = search_sel[IN_INDEX_W-1:0];
-    event_valid[EV_RECHECK_RESULT] = recheck_wait_q;
-    event_index[EV_RECHECK_RESULT] = recheck_index_q;
-    event_valid[EV_LINK_RSP] = req_link_rsp && link_rsp_ready;
-    event_index[EV_LINK_RSP] = link_rsp_sel[IN_INDEX_W-1:0];
-    event_valid[EV_FAB_REQ] = fab_req_sel[IN_INDEX_W] && fab_req_ready;
-    event_index[EV_FAB_REQ] = fab_req_sel[IN_INDEX_W-1:0];
-    event_valid[EV_LINK_WRITE] = link_write_ok;
-    event_index[EV_LINK_WRITE] = link_write_tag.index;
-    event_valid[EV_LINK_CANCEL] = link_cancel_ok;
-    event_index[EV_LINK_CANCEL] = link_rsp_tag.index;
-    event_valid[EV_DONE] = done_ok;
-    event_index[EV_DONE] = done_index;
-    event_valid[EV_FAB_WRITE] = fab_write_mine;
-    event_index[EV_FAB_WRITE] = fab_write_tag.index;
-    event_valid[EV_FAB_RSP] = fab_rsp_mine;
-    event_index[EV_FAB_RSP] = fab_rsp_tag.index;
-    event_valid[EV_FAB_JOB] = fab_job_sel[IN_INDEX_W] && fab_job_ready;
-    event_index[EV_FAB_JOB] = fab_job_sel[IN_INDEX_W-1:0];
-    event_valid[EV_FAB_DONE] = fab_done_valid;
-    event_index[EV_FAB_DONE] = fab_done_index;
-    event_valid[EV_SEND] = send_accept;
-    event_index[EV_SEND] = send_sel[IN_INDEX_W-1:0];
-    event_valid[EV_LINK_DONE] = link_done_valid && link_done_buffer == BUF_REQ;
-    event_index[EV_LINK_DONE] = link_done_index;
-    event_valid[EV_MOVE] = move_valid || pin_drop_valid;
-    event_index[EV_MOVE] = move_req_index;
-    event_valid[EV_FILTER] = filter_accept;
-    event_index[EV_FILTER] = filter_index;
-    event_valid[EV_FILTER_RSP] = filter_rsp_mine;
-    event_index[EV_FILTER_RSP] = filter_rsp_index;
-    event_valid[EV_RETIRE] = done_sel[IN_INDEX_W];
-    event_index[EV_RETIRE] = done_sel[IN_INDEX_W-1:0];
-    event_valid[EV_WAKE_REQ] = done_sel[IN_INDEX_W] && done_entry.in_cam && done_entry.has_next;
-    event_index[EV_WAKE_REQ] = done_entry.next;
-    event_valid[EV_WAKE_ACK] = ack_retire_valid && ack_retire_has_next;
-    event_index[EV_WAKE_ACK] = ack_retire_next;
-  end
-
-  always_comb begin
-    event_hit = '0;
-    for (int e = 0; e < EVENTS; e++) begin
-      if (event_valid[e]) begin
-        event_hit[event_index[e]] = 1'b1;
-      end
-    end
-  end
-
-  // A group's clock request covers every event that may touch it, and is
-  // decoded from registered picks, queue heads and pipeline stages, so a
-  // port's ready never reaches a clock gate. Messages that arrive from other
-  // units ask for the clock of the entry their tag names.
-  typedef enum int {
-    CK_ALLOC,
-    CK_RECHECK,
-    CK_RECHECK_RESULT,
-    CK_LINK_RSP,
-    CK_FAB_REQ,
-    CK_LINK_WRITE,
-    CK_LINK_CANCEL,
-    CK_DONE,
-    CK_FAB_WRITE,
-    CK_FAB_RSP,
-    CK_FAB_JOB,
-    CK_FAB_DONE,
-    CK_SEND,
-    CK_LINK_DONE,
-    CK_MOVE,
-    CK_WRITE,
-    CK_CHECK,
-    CK_FILTER_RSP,
-    CK_RETIRE,
-    CK_WAKE_REQ,
-    CK_WAKE_ACK,
-    CLOCKS
-  } clock_e;
-
-  logic [    CLOCKS-1:0] clock_valid;
-  logic [IN_INDEX_W-1:0] clock_index  [CLOCKS];
-  logic [    GROUPS-1:0] group_event;
-  logic [    GROUPS-1:0] group_append;
-
-  always_comb begin
-    clock_valid[CK_ALLOC] = alloc_valid;
-    clock_index[CK_ALLOC] = alloc_index;
-    clock_valid[CK_RECHECK] = search_sel[IN_INDEX_W];
-    clock_index[CK_RECHECK] = search_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_RECHECK_RESULT] = recheck_wait_q;
-    clock_index[CK_RECHECK_RESULT] = recheck_index_q;
-    clock_valid[CK_LINK_RSP] = pick_q[PORT_LINK_RSP][IN_INDEX_W];
-    clock_index[CK_LINK_RSP] = pick_q[PORT_LINK_RSP][IN_INDEX_W-1:0];
-    clock_valid[CK_FAB_REQ] = fab_req_sel[IN_INDEX_W];
-    clock_index[CK_FAB_REQ] = fab_req_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_LINK_WRITE] = link_write_seen && link_write_tag.space == TAG_IN;
-    clock_index[CK_LINK_WRITE] = link_write_tag.index;
-    clock_valid[CK_LINK_CANCEL] = link_rsp_seen && link_rsp_tag.space == TAG_IN;
-    clock_index[CK_LINK_CANCEL] = link_rsp_tag.index;
-    clock_valid[CK_DONE] = done_valid;
-    clock_index[CK_DONE] = done_index;
-    clock_valid[CK_FAB_WRITE] = fab_write_head && fab_write_tag.space == TAG_IN;
-    clock_index[CK_FAB_WRITE] = fab_write_tag.index;
-    clock_valid[CK_FAB_RSP] = fab_rsp_seen && fab_rsp_tag.space == TAG_IN;
-    clock_index[CK_FAB_RSP] = fab_rsp_tag.index;
-    clock_valid[CK_FAB_JOB] = fab_job_sel[IN_INDEX_W];
-    clock_index[CK_FAB_JOB] = fab_job_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_FAB_DONE] = fab_done_pending;
-    clock_index[CK_FAB_DONE] = fab_done_index;
-    clock_valid[CK_SEND] = send_sel[IN_INDEX_W];
-    clock_index[CK_SEND] = send_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_LINK_DONE] = link_done_pending && link_done_buffer == BUF_REQ;
-    clock_index[CK_LINK_DONE] = link_done_index;
-    clock_valid[CK_MOVE] = move_sel[IN_INDEX_W];
-    clock_index[CK_MOVE] = move_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_WRITE] = write_sel[IN_INDEX_W];
-    clock_index[CK_WRITE] = write_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_CHECK] = check_sel[IN_INDEX_W];
-    clock_index[CK_CHECK] = check_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_FILTER_RSP] = filter_rsp_mine;
-    clock_index[CK_FILTER_RSP] = filter_rsp_index;
-    clock_valid[CK_RETIRE] = done_sel[IN_INDEX_W];
-    clock_index[CK_RETIRE] = done_sel[IN_INDEX_W-1:0];
-    clock_valid[CK_WAKE_REQ] = event_valid[EV_WAKE_REQ];
-    clock_index[CK_WAKE_REQ] = event_index[EV_WAKE_REQ];
-    clock_valid[CK_WAKE_ACK] = event_valid[EV_WAKE_ACK];
-    clock_index[CK_WAKE_ACK] = event_index[EV_WAKE_ACK];
-  end
-
-  // the tail that a parked request joins is one of the registered CAM hits
-  always_comb begin
-    group_event = '0;
-    for (int c = 0; c < CLOCKS; c++) begin
-      if (clock_valid[c]) begin
-        group_event[GROUP_W'(clock_index[c]>>GROUP_SHIFT)] = 1'b1;
-      end
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      group_append[g] = |alloc_tail_hits[g*GROUP_ENTRIES+:GROUP_ENTRIES];
-    end
-  end
-
-  // A release is matched against the export tag in the next-state logic, and
-  // every parked entry asks for its clock on any release.
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      req_state_e st;
-      st = entry_q[i].state;
-      unique case (st)
-        RQ_XS_PARK: drain[i] = release_valid;
-        RQ_ERR_RSP, RQ_RD_ERR_RSP, RQ_WB_COMP, RQ_WB_PULL, RQ_WB_DATA_WAIT:
-        drain[i] = !socket_usable[entry_q[i].socket];
-        RQ_RD_WAIT: drain[i] = entry_q[i].done_seen && entry_q[i].data_seen;
-        RQ_RD_ERR_RELEASE, RQ_WB_WRITE, RQ_WB_RELEASE, RQ_WB_CANCEL_RELEASE:
-        drain[i] = !entry_q[i].pinned;
-        default: drain[i] = 1'b0;
-      endcase
-    end
-  end
-
-  assign touch = event_hit | drain;
+  sfx_in_req_clocks #(
+      .ENTRIES(ENTRIES)
+  ) u_clocks (
+      .rst_n            (rst_n),
+      .entry_q          (entry_q),
+      .socket_usable    (socket_usable),
+      .release_valid    (release_valid),
+      .group_req        (group_req),
+      .touch            (touch),
+      .pick_q           (pick_q),
+      .granted          (granted),
+      .done_sel         (done_sel),
+      .alloc_valid      (alloc_valid),
+      .alloc_index      (alloc_index),
+      .alloc_append     (alloc_valid && alloc_park && !alloc_tail_is_ack),
+      .alloc_tail_index (alloc_tail_index),
+      .alloc_tail_hits  (alloc_tail_hits),
+      .wake_req_valid   (done_sel[IN_INDEX_W] && done_entry.in_cam && done_entry.has_next),
+      .wake_req_index   (done_entry.next),
+      .wake_ack_valid   (ack_retire_valid && ack_retire_has_next),
+      .wake_ack_index   (ack_retire_next),
+      .recheck_wait_q   (recheck_wait_q),
+      .recheck_index_q  (recheck_index_q),
+      .fab_done_valid   (fab_done_valid),
+      .fab_done_pending (fab_done_pending),
+      .fab_done_index   (fab_done_index),
+      .link_done_valid  (link_done_valid && link_done_buffer == BUF_REQ),
+      .link_done_pending(link_done_pending && link_done_buffer == BUF_REQ),
+      .link_done_index  (link_done_index),
+      .link_write_seen  (link_write_seen && link_write_tag.space == TAG_IN),
+      .link_write_ok    (link_write_ok),
+      .link_write_index (link_write_tag.index),
+      .link_rsp_seen    (link_rsp_seen && link_rsp_tag.space == TAG_IN),
+      .link_cancel_ok   (link_cancel_ok),
+      .link_rsp_index   (link_rsp_tag.index),
+      .done_valid       (done_valid),
+      .done_ok          (done_ok),
+      .done_index       (done_index),
+      .fab_write_head   (fab_write_head && fab_write_tag.space == TAG_IN),
+      .fab_write_mine   (fab_write_mine),
+      .fab_write_index  (fab_write_tag.index),
+      .fab_rsp_seen     (fab_rsp_seen && fab_rsp_tag.space == TAG_IN),
+      .fab_rsp_mine     (fab_rsp_mine),
+      .fab_rsp_index    (fab_rsp_tag.index),
+      .filter_index     (filter_index),
+      .filter_rsp_mine  (filter_rsp_mine),
+      .filter_rsp_index (filter_rsp_index)
+  );
 
   // ---------------------------------------------------------------------------
   // GATED ENTRY FLOPS
   // ---------------------------------------------------------------------------
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     req_entry_t group_q[GROUP_ENTRIES];
-
-    assign group_req[g] = !rst_n || group_event[g] || group_append[g] ||
-                          |drain[g*GROUP_ENTRIES+:GROUP_ENTRIES];
 
     always_ff @(posedge group_clk[g]) begin
       for (int j = 0; j < GROUP_ENTRIES; j++) begin

@@ -19,6 +19,8 @@ rtl/sfx_in_data.sv
 rtl/sfx_in_rsnp.sv
 rtl/sfx_in_ack_table.sv
 rtl/sfx_in_alloc.sv
+rtl/sfx_in_req_picks.sv
+rtl/sfx_in_req_clocks.sv
 rtl/sfx_in_req_entries.sv
 rtl/sfx_in_home_ack.sv
 rtl/sfx_in_decode.sv
@@ -37,5 +39,6 @@ rtl/chk/sfx_in_tracker_chk.sv
 rtl/chk/sfx_export_snoop_chk.sv
 rtl/chk/sfx_in_fifo_chk.sv
 rtl/chk/sfx_in_req_entries_chk.sv
+rtl/chk/sfx_in_req_picks_chk.sv
 rtl/chk/sfx_inbound_binds.sv
 dv/inbound/tb_inbound.sv

@@ -20,6 +20,8 @@ rtl/sfx_in_data.sv
 rtl/sfx_in_rsnp.sv
 rtl/sfx_in_ack_table.sv
 rtl/sfx_in_alloc.sv
+rtl/sfx_in_req_picks.sv
+rtl/sfx_in_req_clocks.sv
 rtl/sfx_in_req_entries.sv
 rtl/sfx_in_home_ack.sv
 rtl/sfx_in_decode.sv
@@ -38,6 +40,7 @@ rtl/chk/sfx_in_tracker_chk.sv
 rtl/chk/sfx_export_snoop_chk.sv
 rtl/chk/sfx_in_fifo_chk.sv
 rtl/chk/sfx_in_req_entries_chk.sv
+rtl/chk/sfx_in_req_picks_chk.sv
 rtl/sfx_ram_1p.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_64x256.sv

@@ -2,18 +2,13 @@
 module sfx_in_req_entries_chk
   import sfx_pkg::*;
   import sfx_in_pkg::*;
-#(
-    parameter int PORTS = 8
-) (
+(
     input logic                        clk,
     input logic                        rst_n,
     input req_entry_t                  entry_q  [IN_ENTRIES],
     input req_entry_t                  entry_d  [IN_ENTRIES],
     input logic       [IN_ENTRIES-1:0] touch,
-    input logic       [    GROUPS-1:0] group_req,
-    input logic       [IN_ENTRIES-1:0] want     [     PORTS],
-    input logic       [     PORTS-1:0] pick_live,
-    input logic       [  IN_INDEX_W:0] pick_q   [     PORTS]
+    input logic       [    GROUPS-1:0] group_req
 );
 
   for (genvar i = 0; i < IN_ENTRIES; i++) begin : g_entry
@@ -24,19 +19,6 @@ module sfx_in_req_entries_chk
     a_group_follows_touch :
     assert property (@(posedge clk) disable iff (!rst_n) touch[i] |-> group_req[i/GROUP_SIZE])
     else $error("sfx_in_req_entries_chk: group %0d not requested", i / GROUP_SIZE);
-  end
-
-  // a live pick names an entry that wants its port
-  for (genvar p = 0; p < PORTS; p++) begin : g_port
-    a_pick_wanted :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     pick_live[p] |-> want[p][pick_q[p][IN_INDEX_W-1:0]])
-    else
-      $error(
-          "sfx_in_req_entries_chk: port %0d serves entry %0d, which does not want it",
-          p,
-          pick_q[p][IN_INDEX_W-1:0]
-      );
   end
 
 endmodule

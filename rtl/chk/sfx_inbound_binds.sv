@@ -109,15 +109,18 @@ bind sfx_in_fifo sfx_in_fifo_chk u_fifo_chk (
     .full (full)
 );
 
-bind sfx_in_req_entries sfx_in_req_entries_chk #(
-    .PORTS(PORTS)
-) u_req_entries_chk (
+bind sfx_in_req_entries sfx_in_req_entries_chk u_req_entries_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .entry_q  (entry_q),
     .entry_d  (entry_d),
     .touch    (touch),
-    .group_req(group_req),
+    .group_req(group_req)
+);
+
+bind sfx_in_req_picks sfx_in_req_picks_chk u_req_picks_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
     .want     (want),
     .pick_live(pick_live),
     .pick_q   (pick_q)
