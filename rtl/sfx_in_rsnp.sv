@@ -73,6 +73,7 @@ module sfx_in_rsnp
   // ---------------------------------------------------------------------------
   // SELECTION
   // ---------------------------------------------------------------------------
+  logic                           accept;
   logic                           free_found;
   logic        [RSNP_INDEX_W-1:0] free_index;
   logic                           search_found;
@@ -115,8 +116,37 @@ module sfx_in_rsnp
     end
   end
 
-  assign {free_found, free_index} = lowest(is_free);
-  assign {done_found, done_index} = lowest(is_done);
+  // The free entry and the retiring entry are picked a cycle ahead, so the
+  // ready and the credit returns leave from flops. Entries leave the free
+  // state only by acceptance and enter it only by retirement, so this cycle's
+  // free entries less the accepted one and plus the retired one are exactly
+  // the next cycle's.
+  logic [SNOOP_ENTRIES-1:0] free_next;
+  logic [   RSNP_INDEX_W:0] free_pick_q;
+  logic [   RSNP_INDEX_W:0] done_pick_q;
+
+  always_comb begin
+    free_next = is_free;
+    if (accept) begin
+      free_next[free_index] = 1'b0;
+    end
+    if (done_found) begin
+      free_next[done_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_pick_q <= '0;
+      done_pick_q <= '0;
+    end else begin
+      free_pick_q <= lowest(free_next);
+      done_pick_q <= lowest(is_done & ~one_hot(done_pick_q));
+    end
+  end
+
+  assign {free_found, free_index} = free_pick_q;
+  assign {done_found, done_index} = done_pick_q;
 
   // The search port takes a request every cycle, so its pick rotates on
   // every grant.
@@ -204,7 +234,6 @@ module sfx_in_rsnp
   // ---------------------------------------------------------------------------
   // PORTS
   // ---------------------------------------------------------------------------
-  logic accept;
   tag_t answer_tag;
   tag_t data_tag;
 
