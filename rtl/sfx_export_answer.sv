@@ -7,6 +7,8 @@ module sfx_export_answer
     parameter int LINE_INDEX_W = $clog2(EVICTION_ENTRIES) + 1,
     localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES)
 ) (
+    input logic clk,
+    input logic rst_n,
     sfx_export_ctx_if.reader ctx,
     sfx_export_answer_side_if.port side,
     sfx_stream_if.src fab_rsp_out,
@@ -26,9 +28,9 @@ module sfx_export_answer
   logic [EVICT_INDEX_W-1:0] done_evict_index;
   logic [EVICT_INDEX_W-1:0] wait_evict_index;
 
-  assign answer_ctx = ctx.ctx[side.answer_sel[CTX_W-1:0]];
+  assign answer_ctx = ctx.ctx[side.answer_pick[CTX_W-1:0]];
   assign data_ctx = ctx.ctx[side.data_sel[CTX_W-1:0]];
-  assign report_ctx = ctx.ctx[side.report_sel[CTX_W-1:0]];
+  assign report_ctx = ctx.ctx[side.report_pick[CTX_W-1:0]];
   assign evict_ctx = ctx.ctx[side.evict_sel[CTX_W-1:0]];
   assign done_ctx = ctx.ctx[side.done_owner[CTX_W-1:0]];
 
@@ -39,20 +41,45 @@ module sfx_export_answer
   // ---------------------------------------------------------------------------
   // ANSWERS WITHOUT DATA
   // ---------------------------------------------------------------------------
+  // The answer and the self-snoop report are picked a cycle before they are
+  // offered and built into their output registers. A context stays in its
+  // state until served and its fields do not change there, and a stalled
+  // output is held.
+  ctx_sel_t answer_sel_q;
+  fab_rsp_t answer_q;
+  fab_rsp_t answer_next;
+
   always_comb begin
-    fab_rsp_out.valid     = side.answer_sel[CTX_W];
-    fab_rsp_out.data.dst  = answer_ctx.home_node;
-    fab_rsp_out.data.src  = NODE_BRIDGE;
-    fab_rsp_out.data.tag  = answer_ctx.home_tag;
-    fab_rsp_out.data.addr = answer_ctx.addr;
+    answer_next.dst  = answer_ctx.home_node;
+    answer_next.src  = NODE_BRIDGE;
+    answer_next.tag  = answer_ctx.home_tag;
+    answer_next.addr = answer_ctx.addr;
     if (answer_ctx.poison) begin
-      fab_rsp_out.data.op = FRSP_SNP_POISON;
+      answer_next.op = FRSP_SNP_POISON;
     end else if (!answer_ctx.force_miss && |answer_ctx.left) begin
-      fab_rsp_out.data.op = FRSP_SNP_S;
+      answer_next.op = FRSP_SNP_S;
     end else begin
-      fab_rsp_out.data.op = FRSP_SNP_I;
+      answer_next.op = FRSP_SNP_I;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_sel_q <= '0;
+    end else if (!answer_sel_q[CTX_W] || fab_rsp_out.ready) begin
+      answer_sel_q <= side.answer_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!answer_sel_q[CTX_W] || fab_rsp_out.ready) begin
+      answer_q <= answer_next;
+    end
+  end
+
+  assign side.answer_sel   = answer_sel_q;
+  assign fab_rsp_out.valid = answer_sel_q[CTX_W];
+  assign fab_rsp_out.data  = answer_q;
 
   // ---------------------------------------------------------------------------
   // DATA JOBS
@@ -90,20 +117,40 @@ module sfx_export_answer
   // ---------------------------------------------------------------------------
   // SELF-SNOOP REPORTS
   // ---------------------------------------------------------------------------
+  ctx_sel_t         report_sel_q;
+  self_snoop_done_t report_q;
+  self_snoop_done_t report_next;
+
   always_comb begin
-    self_snoop_done.valid = side.report_sel[CTX_W];
-    self_snoop_done.data.index = ENTRY_W'(side.report_sel[CTX_W-1:0]);
-    self_snoop_done.data.pinned = report_ctx.pinned;
-    self_snoop_done.data.way = report_ctx.way;
-    self_snoop_done.data.presence = report_ctx.left;
-    self_snoop_done.data.owner_valid = report_ctx.owner_valid &&
-        report_ctx.sent_mask == '0 && |report_ctx.left;
-    self_snoop_done.data.owner = report_ctx.owner;
-    self_snoop_done.data.forward_data = report_ctx.data && !report_ctx.poison &&
-        !report_ctx.evict_data;
-    self_snoop_done.data.snoop_state = (|report_ctx.left) ? 2'(SNPST_S) : 2'(SNPST_I);
-    self_snoop_done.data.home_node = report_ctx.home_node;
-    self_snoop_done.data.home_tag = report_ctx.home_tag;
+    report_next.index = ENTRY_W'(side.report_pick[CTX_W-1:0]);
+    report_next.pinned = report_ctx.pinned;
+    report_next.way = report_ctx.way;
+    report_next.presence = report_ctx.left;
+    report_next.owner_valid = report_ctx.owner_valid && report_ctx.sent_mask == '0 &&
+        |report_ctx.left;
+    report_next.owner = report_ctx.owner;
+    report_next.forward_data = report_ctx.data && !report_ctx.poison && !report_ctx.evict_data;
+    report_next.snoop_state = (|report_ctx.left) ? 2'(SNPST_S) : 2'(SNPST_I);
+    report_next.home_node = report_ctx.home_node;
+    report_next.home_tag = report_ctx.home_tag;
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_sel_q <= '0;
+    end else if (!report_sel_q[CTX_W] || self_snoop_done.ready) begin
+      report_sel_q <= side.report_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!report_sel_q[CTX_W] || self_snoop_done.ready) begin
+      report_q <= report_next;
+    end
+  end
+
+  assign side.report_sel       = report_sel_q;
+  assign self_snoop_done.valid = report_sel_q[CTX_W];
+  assign self_snoop_done.data  = report_q;
 
 endmodule

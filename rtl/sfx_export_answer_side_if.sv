@@ -9,9 +9,9 @@ interface sfx_export_answer_side_if #(
   localparam int EVICT_INDEX_W = $clog2(EVICTION_ENTRIES);
 
   // CONTEXTS TO PORT
-  ctx_sel_t answer_sel;
+  ctx_sel_t answer_pick;  // offered from the next cycle
   ctx_sel_t data_sel;
-  ctx_sel_t report_sel;
+  ctx_sel_t report_pick;  // offered from the next cycle
   ctx_sel_t evict_sel;
   logic evict_job_valid;
   logic [EVICT_INDEX_W-1:0] evict_job_index;
@@ -24,6 +24,8 @@ interface sfx_export_answer_side_if #(
   logic [CTX_W:0] done_owner;  // {eviction, index}
 
   // PORT TO CONTEXTS
+  ctx_sel_t answer_sel;  // offered this cycle
+  ctx_sel_t report_sel;  // offered this cycle
   logic evict_take;  // the waiting snoop borrows the eviction's data
   logic evict_job_ready;
   logic lend_done_valid;
@@ -34,9 +36,9 @@ interface sfx_export_answer_side_if #(
   fab_dat_t job_header;
 
   modport contexts(
-      output answer_sel,
+      output answer_pick,
       output data_sel,
-      output report_sel,
+      output report_pick,
       output evict_sel,
       output evict_job_valid,
       output evict_job_index,
@@ -47,6 +49,8 @@ interface sfx_export_answer_side_if #(
       output job_ready,
       output done_valid,
       output done_owner,
+      input answer_sel,
+      input report_sel,
       input evict_take,
       input evict_job_ready,
       input lend_done_valid,
@@ -58,9 +62,9 @@ interface sfx_export_answer_side_if #(
   );
 
   modport port(
-      input answer_sel,
+      input answer_pick,
       input data_sel,
-      input report_sel,
+      input report_pick,
       input evict_sel,
       input evict_job_valid,
       input evict_job_index,
@@ -71,6 +75,8 @@ interface sfx_export_answer_side_if #(
       input job_ready,
       input done_valid,
       input done_owner,
+      output answer_sel,
+      output report_sel,
       output evict_take,
       output evict_job_ready,
       output lend_done_valid,

@@ -150,21 +150,68 @@ module sfx_export_filter_port
   // ---------------------------------------------------------------------------
   // RESPONSE
   // ---------------------------------------------------------------------------
-  logic rsp_self;
+  // The response is registered before it is decoded into the contexts, which
+  // keeps the filter's response pins out of the context update.
+  logic                             rsp_self;
+  logic                             rsp_mine;
+  logic                             rsp_mine_q;
+  logic                             rsp_self_q;
+  logic          [       CTX_W-1:0] rsp_ctx_q;
+  logic                             rsp_hit_q;
+  logic                             rsp_reserved_q;
+  logic                             rsp_evicting_q;
+  logic          [FILTER_WAY_W-1:0] rsp_way_q;
+  filter_entry_t                    rsp_entry_q;
+  logic                             victim_valid_q;
+  line_addr_t                       victim_addr_q;
+  filter_entry_t                    victim_entry_q;
 
+  assign rsp_self = filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
+  assign rsp_mine = filter.rsp_valid && (rsp_self || (filter.rsp_pin >= PIN_W'(PIN_XSNP_BASE) &&
+      filter.rsp_pin < PIN_W'(PIN_XSNP_BASE + FOREIGN_ENTRIES)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_mine_q <= 1'b0;
+    end else begin
+      rsp_mine_q <= rsp_mine;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_mine) begin
+      rsp_self_q <= rsp_self;
+      rsp_ctx_q      <= rsp_self ? CTX_W'(filter.rsp_pin) :
+          CTX_W'(IN_ENTRIES) + CTX_W'(filter.rsp_pin - PIN_W'(PIN_XSNP_BASE));
+      rsp_hit_q <= filter.rsp_hit;
+      rsp_reserved_q <= filter.rsp_reserved;
+      rsp_evicting_q <= filter.rsp_evicting;
+      rsp_way_q <= filter.rsp_way;
+      rsp_entry_q <= filter.rsp_entry;
+      victim_valid_q <= filter.rsp_victim_valid;
+      victim_addr_q <= filter.rsp_victim_addr;
+      victim_entry_q <= filter.rsp_victim_entry;
+    end
+  end
+
+  assign side.rsp_mine     = rsp_mine_q;
+  assign side.rsp_ctx      = rsp_ctx_q;
+  assign side.rsp_hit      = rsp_hit_q;
+  assign side.rsp_reserved = rsp_reserved_q;
+  assign side.rsp_evicting = rsp_evicting_q;
+  assign side.rsp_way      = rsp_way_q;
+  assign side.rsp_entry    = rsp_entry_q;
+  assign side.victim_addr  = victim_addr_q;
+  assign side.victim_entry = victim_entry_q;
+
+  // An eviction whose data a snoop already took has nothing left to wait for.
+  // It can still be active beside a newer eviction of the same line.
   always_comb begin
-    rsp_self = filter.rsp_pin < PIN_W'(PIN_ACK_BASE);
-    side.rsp_mine = filter.rsp_valid && (rsp_self || (filter.rsp_pin >= PIN_W'(PIN_XSNP_BASE) &&
-        filter.rsp_pin < PIN_W'(PIN_XSNP_BASE + FOREIGN_ENTRIES)));
-    side.rsp_ctx = rsp_self ? CTX_W'(filter.rsp_pin) :
-        CTX_W'(IN_ENTRIES) + CTX_W'(filter.rsp_pin - PIN_W'(PIN_XSNP_BASE));
     side.rsp_evict_match = 1'b0;
     side.rsp_evict_index = '0;
-    // An eviction whose data a snoop already took has nothing left to wait for.
-    // It can still be active beside a newer eviction of the same line.
     for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
       if (side.evict_active[v] && !side.evict_lent[v] &&
-          side.evict_addr[v] == ctx.ctx[side.rsp_ctx].addr) begin
+          side.evict_addr[v] == ctx.ctx[rsp_ctx_q].addr) begin
         side.rsp_evict_match = 1'b1;
         side.rsp_evict_index = EVICT_INDEX_W'(v);
       end
@@ -172,10 +219,9 @@ module sfx_export_filter_port
   end
 
   // writeback checks of the inbound tracker answer on the same pin slots
-  assign rsp_lookup = side.rsp_mine && rsp_self &&
-      ctx.ctx[side.rsp_ctx].state == CX_FILTER_WAIT && !ctx.ctx[side.rsp_ctx].checked;
-  assign side.evict_create = side.rsp_mine && rsp_self && filter.rsp_victim_valid;
-  assign side.rsp_holders = (filter.rsp_hit && filter.rsp_entry.valid) ?
-      filter.rsp_entry.presence : '0;
+  assign rsp_lookup = rsp_mine_q && rsp_self_q &&
+      ctx.ctx[rsp_ctx_q].state == CX_FILTER_WAIT && !ctx.ctx[rsp_ctx_q].checked;
+  assign side.evict_create = rsp_mine_q && rsp_self_q && victim_valid_q;
+  assign side.rsp_holders = (rsp_hit_q && rsp_entry_q.valid) ? rsp_entry_q.presence : '0;
 
 endmodule

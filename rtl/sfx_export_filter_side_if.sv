@@ -27,7 +27,14 @@ interface sfx_export_filter_side_if #(
   logic rsp_evict_match;
   logic [EVICT_INDEX_W-1:0] rsp_evict_index;
   presence_t rsp_holders;
+  logic rsp_hit;
+  logic rsp_reserved;
+  logic rsp_evicting;
+  logic [FILTER_WAY_W-1:0] rsp_way;
+  filter_entry_t rsp_entry;
   logic evict_create;
+  line_addr_t victim_addr;
+  filter_entry_t victim_entry;
 
   modport contexts(
       output lookup_sel,
@@ -47,7 +54,14 @@ interface sfx_export_filter_side_if #(
       input rsp_evict_match,
       input rsp_evict_index,
       input rsp_holders,
-      input evict_create
+      input rsp_hit,
+      input rsp_reserved,
+      input rsp_evicting,
+      input rsp_way,
+      input rsp_entry,
+      input evict_create,
+      input victim_addr,
+      input victim_entry
   );
 
   modport port(
@@ -68,7 +82,14 @@ interface sfx_export_filter_side_if #(
       output rsp_evict_match,
       output rsp_evict_index,
       output rsp_holders,
-      output evict_create
+      output rsp_hit,
+      output rsp_reserved,
+      output rsp_evicting,
+      output rsp_way,
+      output rsp_entry,
+      output evict_create,
+      output victim_addr,
+      output victim_entry
   );
 
 endinterface

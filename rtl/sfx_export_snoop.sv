@@ -62,28 +62,6 @@ module sfx_export_snoop
 
   assign ctx_view.ctx = ctx_q;
 
-  function automatic ctx_sel_t lowest(logic [CONTEXTS-1:0] vec);
-    ctx_sel_t result;
-    result = '0;
-    for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (vec[c]) begin
-        result = {1'b1, CTX_W'(c)};
-      end
-    end
-    return result;
-  endfunction
-
-  // The ports rotate among the contexts, so that no snoop waits forever.
-  function automatic ctx_sel_t rotate(logic [CONTEXTS-1:0] vec, logic [CTX_W-1:0] pointer);
-    logic [CONTEXTS-1:0] upper;
-    upper = vec & ~((CONTEXTS'(1) << pointer) - 1'b1);
-    return (|upper) ? lowest(upper) : lowest(vec);
-  endfunction
-
-  function automatic logic [CONTEXTS-1:0] decode(logic valid, logic [CTX_W-1:0] index);
-    return valid ? CONTEXTS'(1) << index : '0;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // SOCKETS
   // ---------------------------------------------------------------------------
@@ -205,8 +183,8 @@ module sfx_export_snoop
       .socket_id      (cfg.socket_id),
       .socket_usable  (socket_usable),
       .create_valid   (evict_create),
-      .create_addr    (filter.rsp_victim_addr),
-      .create_entry   (filter.rsp_victim_entry),
+      .create_addr    (filter_side.victim_addr),
+      .create_entry   (filter_side.victim_entry),
       .free_found     (evict_free_found),
       .free_index     (evict_free_index),
       .free_vec       (evict_free_vec),
@@ -278,17 +256,57 @@ module sfx_export_snoop
   assign evict_job_done = done_valid && done_owner[CTX_W];
 
   // ---------------------------------------------------------------------------
-  // STATE CLASSES
+  // PICKS
   // ---------------------------------------------------------------------------
-  logic [CONTEXTS-1:0] is_free;
-  logic [CONTEXTS-1:0] want_lookup;
-  logic [CONTEXTS-1:0] want_write;
-  logic [CONTEXTS-1:0] want_snoop;
-  logic [CONTEXTS-1:0] want_answer;
-  logic [CONTEXTS-1:0] want_data;
-  logic [CONTEXTS-1:0] want_report;
-  logic [CONTEXTS-1:0] want_evict;
-  logic [EVICTION_ENTRIES-1:0] evict_released;
+  logic     [CONTEXTS-1:0] want_evict;
+  ctx_sel_t                answer_sel;  // offered this cycle
+  ctx_sel_t                data_sel;
+  ctx_sel_t                report_sel;  // offered this cycle
+  ctx_sel_t                evict_sel;  // served this cycle, picked in the last one
+  ctx_sel_t                foreign_free_sel;
+  logic                    answer_grant;
+  logic                    data_grant;
+  logic                    report_grant;
+
+  assign answer_sel = answer_side.answer_sel;
+  assign report_sel = answer_side.report_sel;
+
+  sfx_export_picks #(
+      .FOREIGN_ENTRIES (FOREIGN_ENTRIES),
+      .EVICTION_ENTRIES(EVICTION_ENTRIES)
+  ) u_picks (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx             (ctx_view.reader),
+      .evict_active    (evict_active),
+      .evict_answered  (evict_answered),
+      .filter_held     (filter_side.sel),
+      .filter_grant    (filter_side.accept),
+      .filter_index    (filter_side.sel[CTX_W-1:0]),
+      .lookup_sel      (filter_side.lookup_sel),
+      .write_sel       (filter_side.write_sel),
+      .snoop_grant     (link_side.snoop_valid),
+      .snoop_index     (link_side.snoop_index),
+      .snoop_sel       (link_side.snoop_sel),
+      .answer_sel      (answer_sel),
+      .answer_ready    (fab_rsp_out.ready),
+      .answer_pick     (answer_side.answer_pick),
+      .answer_grant    (answer_grant),
+      .data_ready      (job_ready),
+      .data_sel        (data_sel),
+      .data_grant      (data_grant),
+      .report_sel      (report_sel),
+      .report_ready    (self_snoop_done.ready),
+      .report_pick     (answer_side.report_pick),
+      .report_grant    (report_grant),
+      .want_evict      (want_evict),
+      .evict_sel       (evict_sel),
+      .foreign_free_sel(foreign_free_sel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CHECKER VIEWS
+  // ---------------------------------------------------------------------------
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CONTEXTS-1:0] ctx_busy;
@@ -302,14 +320,8 @@ module sfx_export_snoop
   presence_t ctx_send[CONTEXTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // An eviction entry keeps its line until it is free again, so a waiter needs
-  // no address compare. Once its eviction has answered or freed, a waiter
-  // stays ready until it is served, even if the entry is taken again.
-  assign evict_released = ~evict_active | evict_answered;
-
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
-      is_free[c] = ctx_q[c].state == CX_FREE;
       ctx_busy[c] = ctx_q[c].state != CX_FREE;
       // a foreign snoop's pin ends with its filter write, before its answer
       ctx_pinned[c] = ctx_q[c].pinned &&
@@ -322,82 +334,6 @@ module sfx_export_snoop
       ctx_owed[c] = ctx_q[c].owed;
       ctx_sent[c] = ctx_q[c].sent_mask;
       ctx_send[c] = ctx_q[c].send_mask;
-      want_lookup[c] = ctx_q[c].state == CX_FILTER;
-      want_write[c] = ctx_q[c].state == CX_WRITE;
-      want_snoop[c] = ctx_q[c].state == CX_SNOOP && |ctx_q[c].send_mask;
-      want_answer[c] = ctx_q[c].state == CX_ANSWER && !(ctx_q[c].evict_data) &&
-                       !(ctx_q[c].data && !ctx_q[c].poison && !ctx_q[c].force_miss);
-      want_data[c] = ctx_q[c].state == CX_ANSWER_DATA;
-      want_report[c] = ctx_q[c].state == CX_REPORT;
-      want_evict[c] = ctx_q[c].state == CX_EVICT_WAIT &&
-                      (ctx_q[c].evict_seen || evict_released[ctx_evict_index[c]]);
-    end
-  end
-
-  logic [CONTEXTS-1:0] filter_held;
-  ctx_sel_t answer_pick;
-  ctx_sel_t answer_sel;  // offered this cycle, picked in the last one
-  ctx_sel_t data_sel;
-  ctx_sel_t report_pick;
-  ctx_sel_t report_sel;  // offered this cycle, picked in the last one
-  ctx_sel_t evict_pick;
-  ctx_sel_t evict_sel;  // served this cycle, picked in the last one
-  ctx_sel_t foreign_free_sel;
-
-  typedef enum int {
-    PORT_FILTER,
-    PORT_SNOOP,
-    PORT_ANSWER,
-    PORT_DATA,
-    PORT_REPORT,
-    PORTS
-  } port_e;
-
-  logic [CTX_W-1:0] pointer_q[PORTS];
-  logic [PORTS-1:0] granted;
-  logic [PORTS-1:0] stalled;  // offered on an output and not taken
-  logic [CTX_W-1:0] granted_index[PORTS];
-
-  // the context of the request held at the filter port is left out
-  assign filter_held = decode(filter_side.sel[CTX_W], filter_side.sel[CTX_W-1:0]);
-  assign filter_side.lookup_sel = rotate(want_lookup & ~filter_held, pointer_q[PORT_FILTER]);
-  assign filter_side.write_sel = rotate(want_write & ~filter_held, pointer_q[PORT_FILTER]);
-  assign link_side.snoop_sel = rotate(want_snoop, pointer_q[PORT_SNOOP]);
-  assign answer_pick = rotate(
-      want_answer & ~decode(answer_sel[CTX_W], answer_sel[CTX_W-1:0]), pointer_q[PORT_ANSWER]
-  );
-  assign data_sel = rotate(want_data, pointer_q[PORT_DATA]);
-  assign report_pick = rotate(
-      want_report & ~decode(report_sel[CTX_W], report_sel[CTX_W-1:0]), pointer_q[PORT_REPORT]
-  );
-  assign evict_pick = lowest(want_evict & ~decode(evict_sel[CTX_W], evict_sel[CTX_W-1:0]));
-  assign foreign_free_sel = lowest(is_free & {{FOREIGN_ENTRIES{1'b1}}, {IN_ENTRIES{1'b0}}});
-
-  // A waiter is picked one cycle before it is served, which keeps the pick
-  // out of the eviction take and the context update. It stays in its waiting
-  // state until served, so the next pick leaves it out.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      evict_sel <= '0;
-    end else begin
-      evict_sel <= evict_pick;
-    end
-  end
-
-  // The home-agent answer and the self-snoop report are picked the same way,
-  // so the fabric ports are driven from a registered index. A context stays
-  // in its state until served, and a stalled pick is held.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      answer_sel <= '0;
-      report_sel <= '0;
-    end else begin
-      if (!answer_sel[CTX_W] || fab_rsp_out.ready) begin
-        answer_sel <= answer_pick;
-      end
-      if (!report_sel[CTX_W] || self_snoop_done.ready) begin
-        report_sel <= report_pick;
-      end
     end
   end
 
@@ -424,32 +360,13 @@ module sfx_export_snoop
   // PORTS
   // ---------------------------------------------------------------------------
   // filter port
-  logic                          filter_accept;
-  logic                          filter_write;
-  logic                          filter_lookup;
-  logic      [        CTX_W-1:0] filter_sel;
-  logic                          rsp_mine;
-  logic      [        CTX_W-1:0] rsp_ctx;
-  presence_t                     rsp_holders;
-  logic                          rsp_evict_match;
-  logic      [EVICT_INDEX_W-1:0] rsp_evict_index;
-
-  assign filter_side.fresh_sel    = {accept_fresh, accept_ctx[CTX_W-1:0]};
-  assign filter_side.fresh_addr   = fab_snp_in.data.addr;
-  assign filter_side.evict_free   = evict_free_vec;
+  assign filter_side.fresh_sel = {accept_fresh, accept_ctx[CTX_W-1:0]};
+  assign filter_side.fresh_addr = fab_snp_in.data.addr;
+  assign filter_side.evict_free = evict_free_vec;
   assign filter_side.evict_active = evict_active;
-  assign filter_side.evict_lent   = evict_lent;
-  assign filter_side.evict_addr   = evict_addr;
-  assign filter_accept            = filter_side.accept;
-  assign filter_write             = filter_side.write;
-  assign filter_lookup            = filter_side.lookup;
-  assign filter_sel               = filter_side.sel[CTX_W-1:0];
-  assign rsp_mine                 = filter_side.rsp_mine;
-  assign rsp_ctx                  = filter_side.rsp_ctx;
-  assign rsp_holders              = filter_side.rsp_holders;
-  assign rsp_evict_match          = filter_side.rsp_evict_match;
-  assign rsp_evict_index          = filter_side.rsp_evict_index;
-  assign evict_create             = filter_side.evict_create;
+  assign filter_side.evict_lent = evict_lent;
+  assign filter_side.evict_addr = evict_addr;
+  assign evict_create = filter_side.evict_create;
 
   sfx_export_filter_port #(
       .FOREIGN_ENTRIES (FOREIGN_ENTRIES),
@@ -463,28 +380,9 @@ module sfx_export_snoop
   );
 
   // link port
-  logic                ctx_snoop;
-  logic [   CTX_W-1:0] snoop_index;
-  logic [SOCKET_W-1:0] snoop_remote;
-  logic                rsp_ctx_valid;
-  logic [   CTX_W-1:0] rsp_ctx_index;
-  logic                dat_ctx_valid;
-  logic [   CTX_W-1:0] dat_ctx_index;
-  logic                self_data_valid;
-  logic [   CTX_W-1:0] self_data_index;
-
   assign link_side.evict_snoop_valid = evict_snoop_valid;
   assign link_side.evict_snoop       = evict_snoop;
   assign evict_snoop_ready           = link_side.evict_snoop_ready;
-  assign ctx_snoop                   = link_side.snoop_valid;
-  assign snoop_index                 = link_side.snoop_index;
-  assign snoop_remote                = link_side.snoop_remote;
-  assign rsp_ctx_valid               = link_side.rsp_valid;
-  assign rsp_ctx_index               = link_side.rsp_index;
-  assign dat_ctx_valid               = link_side.dat_valid;
-  assign dat_ctx_index               = link_side.dat_index;
-  assign self_data_valid             = link_side.self_data_valid;
-  assign self_data_index             = link_side.self_data_index;
 
   sfx_export_link_port #(
       .SOCKETS        (SOCKETS),
@@ -505,9 +403,7 @@ module sfx_export_snoop
   // answer port
   logic evict_take;
 
-  assign answer_side.answer_sel       = answer_sel;
   assign answer_side.data_sel         = data_sel;
-  assign answer_side.report_sel       = report_sel;
   assign answer_side.evict_sel        = evict_sel;
   assign answer_side.evict_job_valid  = evict_job_valid;
   assign answer_side.evict_job_index  = evict_job_index;
@@ -527,48 +423,19 @@ module sfx_export_snoop
   assign job_owner                    = answer_side.job_owner;
   assign job_header                   = answer_side.job_header;
   assign take_valid                   = evict_take;
-  assign take_index                   = ctx_evict_index[evict_sel[CTX_W-1:0]];
+  assign take_index                   = ctx_q[evict_sel[CTX_W-1:0]].evict_index[EVICT_INDEX_W-1:0];
 
   sfx_export_answer #(
       .EVICTION_ENTRIES(EVICTION_ENTRIES),
       .LINE_INDEX_W(LINE_INDEX_W)
   ) u_answer (
+      .clk            (clk),
+      .rst_n          (rst_n),
       .ctx            (ctx_view.reader),
       .side           (answer_side.port),
       .fab_rsp_out    (fab_rsp_out),
       .self_snoop_done(self_snoop_done)
   );
-
-  // ---------------------------------------------------------------------------
-  // ARBITRATION POINTERS
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    granted[PORT_FILTER]       = filter_accept;
-    granted_index[PORT_FILTER] = filter_sel[CTX_W-1:0];
-    granted[PORT_SNOOP]        = ctx_snoop;
-    granted_index[PORT_SNOOP]  = snoop_index;
-    granted[PORT_ANSWER]       = answer_sel[CTX_W] && fab_rsp_out.ready;
-    granted_index[PORT_ANSWER] = answer_sel[CTX_W-1:0];
-    granted[PORT_DATA]         = data_sel[CTX_W] && job_ready;
-    granted_index[PORT_DATA]   = data_sel[CTX_W-1:0];
-    granted[PORT_REPORT]       = report_sel[CTX_W] && self_snoop_done.ready;
-    granted_index[PORT_REPORT] = report_sel[CTX_W-1:0];
-    stalled                    = '0;
-    stalled[PORT_ANSWER]       = answer_sel[CTX_W] && !fab_rsp_out.ready;
-    stalled[PORT_REPORT]       = report_sel[CTX_W] && !self_snoop_done.ready;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PORTS; p++) begin
-      if (!rst_n) begin
-        pointer_q[p] <= '0;
-      end else if (granted[p]) begin
-        pointer_q[p] <= (granted_index[p] == CTX_W'(CONTEXTS - 1)) ? '0 : granted_index[p] + 1'b1;
-      end else if (stalled[p]) begin
-        pointer_q[p] <= granted_index[p];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // CONTEXTS
@@ -590,41 +457,41 @@ module sfx_export_snoop
       .accept_valid   (accept),
       .accept_index   (accept_ctx[CTX_W-1:0]),
       .accept_snoop   (fab_snp_in.data),
-      .filter_grant   (filter_accept),
-      .filter_write   (filter_write),
-      .filter_lookup  (filter_lookup),
-      .filter_index   (filter_sel),
-      .rsp_mine       (rsp_mine),
-      .rsp_ctx        (rsp_ctx),
-      .rsp_holders    (rsp_holders),
-      .rsp_evict_match(rsp_evict_match),
-      .rsp_evict_index(rsp_evict_index),
-      .filter_hit     (filter.rsp_hit),
-      .filter_reserved(filter.rsp_reserved),
-      .filter_evicting(filter.rsp_evicting),
-      .filter_way     (filter.rsp_way),
-      .filter_entry   (filter.rsp_entry),
+      .filter_grant   (filter_side.accept),
+      .filter_write   (filter_side.write),
+      .filter_lookup  (filter_side.lookup),
+      .filter_index   (filter_side.sel[CTX_W-1:0]),
+      .rsp_mine       (filter_side.rsp_mine),
+      .rsp_ctx        (filter_side.rsp_ctx),
+      .rsp_holders    (filter_side.rsp_holders),
+      .rsp_evict_match(filter_side.rsp_evict_match),
+      .rsp_evict_index(filter_side.rsp_evict_index),
+      .filter_hit     (filter_side.rsp_hit),
+      .filter_reserved(filter_side.rsp_reserved),
+      .filter_evicting(filter_side.rsp_evicting),
+      .filter_way     (filter_side.rsp_way),
+      .filter_entry   (filter_side.rsp_entry),
       .evict_sel      (evict_sel),
       .evict_take     (evict_take),
-      .snoop_grant    (ctx_snoop),
-      .snoop_index    (snoop_index),
-      .snoop_remote   (snoop_remote),
-      .link_rsp_valid (rsp_ctx_valid),
-      .link_rsp_index (rsp_ctx_index),
+      .snoop_grant    (link_side.snoop_valid),
+      .snoop_index    (link_side.snoop_index),
+      .snoop_remote   (link_side.snoop_remote),
+      .link_rsp_valid (link_side.rsp_valid),
+      .link_rsp_index (link_side.rsp_index),
       .link_rsp       (link_rsp_in.data),
-      .link_dat_valid (dat_ctx_valid),
-      .link_dat_index (dat_ctx_index),
+      .link_dat_valid (link_side.dat_valid),
+      .link_dat_index (link_side.dat_index),
       .link_dat       (link_dat_q.data),
-      .self_data_valid(self_data_valid),
-      .self_data_index(self_data_index),
+      .self_data_valid(link_side.self_data_valid),
+      .self_data_index(link_side.self_data_index),
       .self_data      (self_snoop_data.data),
-      .answer_grant   (granted[PORT_ANSWER]),
+      .answer_grant   (answer_grant),
       .answer_index   (answer_sel[CTX_W-1:0]),
-      .data_grant     (granted[PORT_DATA]),
+      .data_grant     (data_grant),
       .data_index     (data_sel[CTX_W-1:0]),
       .done_valid     (done_valid && !done_owner[CTX_W]),
       .done_index     (done_owner[CTX_W-1:0]),
-      .report_grant   (granted[PORT_REPORT]),
+      .report_grant   (report_grant),
       .report_index   (report_sel[CTX_W-1:0]),
       .ctx_q          (ctx_q),
       .foreign_freed  (foreign_freed)
@@ -657,7 +524,7 @@ module sfx_export_snoop
       .evict_active        (evict_active),
       .evict_addr          (evict_addr),
       .evict_create        (evict_create),
-      .evict_create_addr   (filter.rsp_victim_addr),
+      .evict_create_addr   (filter_side.victim_addr),
       .evict_create_index  (evict_free_index),
       .evict_release_valid (evict_release_valid),
       .evict_release_index (evict_release_index)
@@ -676,14 +543,14 @@ module sfx_export_snoop
     end
 
     // unmatched link response
-    err_d[0].valid = link_rsp_in.valid && !rsp_ctx_valid && !evict_rsp_ok;
+    err_d[0].valid = link_rsp_in.valid && !link_side.rsp_valid && !evict_rsp_ok;
     err_d[0].addr  = link_rsp_in.data.addr;
 
     // unmatched link data
-    err_d[1].valid = link_dat_q.valid && !dat_ctx_valid && !evict_data_ok;
+    err_d[1].valid = link_dat_q.valid && !link_side.dat_valid && !evict_data_ok;
 
     // unmatched self-snoop data
-    err_d[2].valid = self_snoop_data.valid && !self_data_valid;
+    err_d[2].valid = self_snoop_data.valid && !link_side.self_data_valid;
 
     // unmatched fabric response
     err_d[3].valid = fab_rsp_in.valid && !evict_go_ok && !cfg.isolated;

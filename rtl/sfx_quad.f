@@ -27,6 +27,7 @@ rtl/sfx_export_contexts.sv
 rtl/sfx_export_search.sv
 rtl/sfx_export_filter_port.sv
 rtl/sfx_export_link_port.sv
+rtl/sfx_export_picks.sv
 rtl/sfx_export_answer.sv
 rtl/sfx_export_snoop.sv
 rtl/sfx_fabric_credit_return.sv

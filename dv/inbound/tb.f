@@ -31,6 +31,7 @@ rtl/sfx_export_contexts.sv
 rtl/sfx_export_search.sv
 rtl/sfx_export_filter_port.sv
 rtl/sfx_export_link_port.sv
+rtl/sfx_export_picks.sv
 rtl/sfx_export_answer.sv
 rtl/sfx_export_snoop.sv
 rtl/chk/sfx_in_tracker_chk.sv

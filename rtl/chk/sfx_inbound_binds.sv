@@ -56,7 +56,7 @@ bind sfx_export_snoop sfx_export_snoop_chk #(
     .rst_n           (rst_n),
     .evict_create    (evict_create),
     .evict_free_found(evict_free_found),
-    .victim_addr     (filter.rsp_victim_addr),
+    .victim_addr     (filter_side.victim_addr),
     .ctx_busy        (ctx_busy),
     .ctx_pinned      (ctx_pinned),
     .ctx_addr        (ctx_addr),
