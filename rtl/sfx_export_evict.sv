@@ -127,6 +127,11 @@ module sfx_export_evict
   logic       [        SOCKET_W-1:0] snoop_remote;
   logic                              req_found;
   logic       [   EVICT_INDEX_W-1:0] req_index;
+  logic                              req_load;
+  logic       [EVICTION_ENTRIES-1:0] req_held;
+  logic                              req_out_valid_q;
+  logic       [   EVICT_INDEX_W-1:0] req_out_index_q;
+  fab_req_t                          req_out_q;
   logic                              job_found;
   logic                              done_found;
   logic       [   EVICT_INDEX_W-1:0] done_index;
@@ -176,8 +181,9 @@ module sfx_export_evict
       lendable[v] = entry_q[v].dirty && !entry_q[v].taken &&
                     (entry_q[v].state == EV_WB_REQ || entry_q[v].state == EV_GO_WAIT);
       snoop_want[v] = entry_q[v].state == EV_SNOOP && |entry_q[v].send_mask;
+      req_held[v] = req_out_valid_q && req_out_index_q == EVICT_INDEX_W'(v);
       req_want[v] = entry_q[v].state == EV_WB_REQ &&
-                    (!entry_q[v].taken || entry_q[v].req_offered) && !owed_q[v];
+                    (!entry_q[v].taken || entry_q[v].req_offered) && !owed_q[v] && !req_held[v];
       job_want[v] = entry_q[v].state == EV_WB_DATA || entry_q[v].state == EV_CANCEL || owed_job[v];
       if (entry_q[v].state == EV_FREE) begin
         free_found = 1'b1;
@@ -203,8 +209,8 @@ module sfx_export_evict
       if (snoop_valid) begin
         snoop_pointer_q <= snoop_ready ? snoop_index + 1'b1 : snoop_index;
       end
-      if (wb_req_valid) begin
-        req_pointer_q <= wb_req_ready ? req_index + 1'b1 : req_index;
+      if (req_found && req_load) begin
+        req_pointer_q <= req_index + 1'b1;
       end
       if (job_valid) begin
         job_pointer_q <= job_ready ? job_index + 1'b1 : job_index;
@@ -262,14 +268,31 @@ module sfx_export_evict
                      (owed_q[go_tag.index[EVICT_INDEX_W-1:0]] &&
                       !owed_go_q[go_tag.index[EVICT_INDEX_W-1:0]]));
 
-  always_comb begin
-    wb_req_valid      = req_found;
-    wb_req.op         = FREQ_WB;
-    wb_req.addr       = entry_q[req_index].addr;
-    wb_req.src        = NODE_BRIDGE;
-    wb_req.txn        = '{space: TAG_EVICT, index: ENTRY_W'(req_index)};
-    wb_req.self_snoop = 1'b0;
+  // The WbReq is picked into an output register. An entry counts as offered
+  // from its pick, so a take after the pick still sends the request.
+  assign req_load = !req_out_valid_q || wb_req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_out_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_out_valid_q <= req_found;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (req_load) begin
+      req_out_index_q      <= req_index;
+      req_out_q.op         <= FREQ_WB;
+      req_out_q.addr       <= entry_q[req_index].addr;
+      req_out_q.src        <= NODE_BRIDGE;
+      req_out_q.txn        <= '{space: TAG_EVICT, index: ENTRY_W'(req_index)};
+      req_out_q.self_snoop <= 1'b0;
+    end
+  end
+
+  assign wb_req_valid = req_out_valid_q;
+  assign wb_req       = req_out_q;
 
   always_comb begin
     job_valid           = job_found;
@@ -383,11 +406,13 @@ module sfx_export_evict
           end
         end
 
-        // A WbReq that the port has seen stays offered after a take, because a
-        // stalled request must not change. Its WbGo is then answered by WbCancel.
+        // A WbReq picked into the output register stays offered after a take,
+        // because a request on the port must not change. Its WbGo is then
+        // answered by WbCancel.
         EV_WB_REQ: begin
-          entry_d[v].req_offered = wb_req_valid && !wb_req_ready && req_index == EVICT_INDEX_W'(v);
-          if (wb_req_valid && wb_req_ready && req_index == EVICT_INDEX_W'(v)) begin
+          entry_d[v].req_offered = (req_found && req_load && req_index == EVICT_INDEX_W'(v)) ||
+              (req_held[v] && !wb_req_ready);
+          if (req_held[v] && wb_req_ready) begin
             entry_d[v].state = EV_GO_WAIT;
           end else if (entry_q[v].taken && !entry_q[v].req_offered) begin
             entry_d[v].state = EV_LEND;
