@@ -561,14 +561,24 @@ module sfx_export_snoop
     err_d[4].addr  = fab_snp_in.data.addr;
   end
 
-  // each strobe leaves the unit from a flop, the configuration block counts it a cycle later
+  // Each strobe leaves the unit from a flop, and the configuration block
+  // counts it a cycle later. Only the valid bit is reset, so the constant
+  // code and source fields need no flop.
   always_ff @(posedge clk) begin
     for (int e = 0; e < ERR_EVENTS; e++) begin
       if (!rst_n) begin
-        err[e] <= '0;
+        err[e].valid <= 1'b0;
       end else begin
-        err[e] <= err_d[e];
+        err[e].valid <= err_d[e].valid;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ERR_EVENTS; e++) begin
+      err[e].code   <= err_d[e].code;
+      err[e].source <= err_d[e].source;
+      err[e].addr   <= err_d[e].addr;
     end
   end
 
