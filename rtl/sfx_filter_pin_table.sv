@@ -220,6 +220,10 @@ module sfx_filter_pin_table
   logic [PIN_W-1:0] next_record[2];
   logic [PIN_W-1:0] next_pin;
   logic [PIN_W-1:0] read_record;
+  logic move_fill;  // a move fills the slot read
+  logic commit_from;
+  logic commit_next;
+  logic read_collides;
   record_t commit_data;
   record_t ram_rdata;
   logic forward_q;
@@ -235,12 +239,22 @@ module sfx_filter_pin_table
   end
 
   assign next_pin = next_check_first ? next_check_pin[0] : next_check_pin[1];
-  assign read_record = (move_valid && !move_drop && move_to == next_pin) ? from_record :
+  assign move_fill = move_valid && !move_drop && move_to == next_pin;
+  assign read_record = move_fill ? from_record :
       (next_check_first ? next_record[0] : next_record[1]);
 
+  // The slots hold distinct records, so the commit meets the row read exactly
+  // when it names the slot whose record is read. The pins are compared rather
+  // than the records, which keeps the pointer select and the move check off
+  // the path to the read enable.
+  assign commit_from = commit_valid && commit_pin == move_from;
+  assign commit_next = commit_valid && commit_pin == next_pin;
+  assign read_collides = move_fill ? commit_from : commit_next;
+
   // A read of the row being committed is left out, and the forward below
-  // supplies its data.
-  assign record_read = next_check_read && !(commit_valid && commit_record == read_record);
+  // supplies its data. A pin past the last slot has no record, and its write
+  // fails the check whatever is read.
+  assign record_read = next_check_read && !read_collides && next_pin < PIN_W'(PIN_SLOTS);
 
   sfx_ram_1r1w #(
       .DEPTH(RECORDS),
@@ -259,7 +273,7 @@ module sfx_filter_pin_table
     if (!rst_n) begin
       forward_q <= 1'b0;
     end else begin
-      forward_q <= commit_valid && commit_record == read_record;
+      forward_q <= read_collides;
     end
   end
 
