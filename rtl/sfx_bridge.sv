@@ -371,6 +371,8 @@ module sfx_bridge
   socket_t pm_switch_socket[PM_UNITS];  // destination of each offered message
   logic [LINKS-1:0] pm_link_hold;
   logic [LINKS-1:0] pm_link_wake;
+  logic pm_req_valid;  // request registered at the fabric port
+  line_addr_t pm_req_addr;
   pm_state_e pm_link_state[LINKS];
   logic [31:0] pm_sleep_cycles[LINKS];
   logic [31:0] pm_standby_cycles[LINKS];
@@ -470,6 +472,8 @@ module sfx_bridge
       .ot_dat_out        (ot_fp_dat.dst),
       .it_dat_out        (it_fp_dat.dst),
       .xs_dat_out        (xs_fp_dat.dst),
+      .req_arrival_valid (pm_req_valid),
+      .req_arrival_addr  (pm_req_addr),
       .err               (err_fp)
   );
 
@@ -734,8 +738,8 @@ module sfx_bridge
       .way_empty        (filter_way_empty),
       .way_retain_in    (filter_way_retain_int),
       .way_retain       (filter_way_retain),
-      .fab_req_valid    (fab_req_in_valid),
-      .fab_req_addr     (fab_req_in.addr),
+      .fab_req_valid    (pm_req_valid),
+      .fab_req_addr     (pm_req_addr),
       .switch_valid     (pm_switch_valid),
       .switch_socket    (pm_switch_socket),
       .link_pm          (pm_link_state),

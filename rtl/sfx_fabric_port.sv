@@ -57,6 +57,10 @@ module sfx_fabric_port
     sfx_stream_if.dst it_dat_out,
     sfx_stream_if.dst xs_dat_out,
 
+    // REGISTERED REQUEST, FOR THE LINK WAKE
+    output logic       req_arrival_valid,
+    output line_addr_t req_arrival_addr,
+
     output err_event_t err[ERR_EVENTS]
 );
 
@@ -142,8 +146,11 @@ module sfx_fabric_port
       .err_comp_ready   (err_comp_ready),
       .unmapped_valid   (unmapped_valid),
       .stray_valid      (stray_valid),
+      .arrival_valid    (req_arrival_valid),
       .request_addr     (request_addr)
   );
+
+  assign req_arrival_addr = request_addr;
 
   // ---------------------------------------------------------------------------
   // SNOOP INGRESS

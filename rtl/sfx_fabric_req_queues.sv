@@ -19,6 +19,7 @@ module sfx_fabric_req_queues
 
     output logic       unmapped_valid,  // request to an unmapped or local address
     output logic       stray_valid,     // request from a node that is no requester
+    output logic       arrival_valid,   // registered request, for the link wake
     output line_addr_t request_addr
 );
 
@@ -31,17 +32,16 @@ module sfx_fabric_req_queues
     logic error;  // unmapped or local address
   } queued_req_t;
 
-  logic in_valid;
-  fab_req_t in_req;
   logic decode_hit;
   socket_t decode_home;
-  queued_req_t in_entry;
+  queued_req_t arrival_entry;
   logic [REQUESTERS-1:0] push;
   logic [REQUESTERS-1:0] pop;
+  logic [REQUESTERS-1:0] arrival_for;  // the arrival belongs to this requester
   logic [REQUESTERS-1:0] error_head;
   logic [REQUESTERS-1:0] error_pop;
   queued_req_t head[REQUESTERS];
-  logic [REQUESTERS-1:0] nonempty;
+  logic [REQUESTERS-1:0] head_valid;
   logic [REQUESTER_W-1:0] error_pick;
   // occupancy per queue, read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -50,36 +50,54 @@ module sfx_fabric_req_queues
   logic error_found;
 
   // ADDRESS DECODE
-  // The request is decoded straight from the port and written to its queue
-  // at the end of its arrival cycle, so the arbiter sees it one cycle later.
-  assign in_valid = fab_req_in_valid;
-  assign in_req   = fab_req_in;
-
+  // The request is decoded straight from the port and registered with its
+  // home and error flag. The queue write and the arbiter work from that
+  // register, because the decode and the queue write together do not fit
+  // behind the port budget.
   sfx_addr_decode u_decode (
       .map (cfg.addr_map),
-      .addr(in_req.addr),
+      .addr(fab_req_in.addr),
       .hit (decode_hit),
       .home(decode_home)
   );
 
-  assign in_entry.req   = in_req;
-  assign in_entry.home  = decode_home;
-  assign in_entry.error = !decode_hit || decode_home == cfg.socket_id;
+  // ARRIVAL REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_valid <= 1'b0;
+    end else begin
+      arrival_valid <= fab_req_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fab_req_in_valid) begin
+      arrival_entry.req   <= fab_req_in;
+      arrival_entry.home  <= decode_home;
+      arrival_entry.error <= !decode_hit || decode_home == cfg.socket_id;
+    end
+  end
 
   // A request from a node above the requesters has no queue and is dropped.
-  assign stray_valid    = in_valid && int'(in_req.src) >= REQUESTERS;
-  assign unmapped_valid = in_valid && in_entry.error && !stray_valid;
-  assign request_addr   = in_req.addr;
+  assign stray_valid    = arrival_valid && int'(arrival_entry.req.src) >= REQUESTERS;
+  assign unmapped_valid = arrival_valid && arrival_entry.error && !stray_valid;
+  assign request_addr   = arrival_entry.req.addr;
 
   // QUEUES
+  // A queue that is empty offers the arrival to the arbiter in the cycle it
+  // is registered, so the register adds no cycle to a request. The arrival
+  // is written to its queue only when it is not taken at once.
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
     queued_req_t slots[REQ_QUEUE_DEPTH];
     logic [SLOT_W-1:0] read_slot;
     logic [SLOT_W-1:0] write_slot;
     logic [COUNT_W-1:0] count;
+    logic stored_pop;
 
-    assign push[r] = in_valid && in_req.src == node_t'(r);
-    assign pop[r]  = arb.pop[r] || error_pop[r];
+    assign arrival_for[r] = arrival_valid && rst_n && arrival_entry.req.src == node_t'(r);
+    assign stored_pop = pop[r] && count != '0;
+    assign push[r] = arrival_for[r] && !(pop[r] && count == '0);
+    assign pop[r] = arb.pop[r] || error_pop[r];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -88,21 +106,21 @@ module sfx_fabric_req_queues
         count      <= '0;
       end else begin
         if (push[r]) write_slot <= write_slot + 1'b1;
-        if (pop[r]) read_slot <= read_slot + 1'b1;
-        count <= count + COUNT_W'(push[r]) - COUNT_W'(pop[r]);
+        if (stored_pop) read_slot <= read_slot + 1'b1;
+        count <= count + COUNT_W'(push[r]) - COUNT_W'(stored_pop);
       end
     end
 
     always_ff @(posedge clk) begin
-      if (push[r]) slots[write_slot] <= in_entry;
+      if (push[r]) slots[write_slot] <= arrival_entry;
     end
 
     assign queue_count[r] = count;
-    assign head[r]        = slots[read_slot];
-    assign nonempty[r]    = count != '0;
-    assign error_head[r]  = nonempty[r] && head[r].error;
+    assign head[r]        = count != '0 ? slots[read_slot] : arrival_entry;
+    assign head_valid[r]  = count != '0 || arrival_for[r];
+    assign error_head[r]  = head_valid[r] && head[r].error;
 
-    assign arb.valid[r]   = nonempty[r] && !head[r].error;
+    assign arb.valid[r]   = head_valid[r] && !head[r].error;
     assign arb.req[r]     = head[r].req;
     assign arb.home[r]    = head[r].home;
 

@@ -269,6 +269,8 @@ module tb_out_tracker;
       .ot_dat_out        (ot_fp_dat.dst),
       .it_dat_out        (it_fp_dat.dst),
       .xs_dat_out        (xs_fp_dat.dst),
+      .req_arrival_valid (),
+      .req_arrival_addr  (),
       .err               (err_fp)
   );
 
