@@ -120,7 +120,6 @@ module sfx_link_rx
   assign in_order = in_good && in_sequenced && in_distance == '0;
   assign out_of_order = in_good && in_sequenced && in_distance != '0 &&
       in_distance < SEQ_W'(REPLAY_DEPTH);
-  assign crc_error = in_bad;
 
   // ---------------------------------------------------------------------------
   // SEQUENCE AND REPLAY REQUEST
@@ -184,6 +183,7 @@ module sfx_link_rx
       pm_ctl            <= LCTL_REPLAY_REQ;
       pm_state          <= PM_ACTIVE;
       seq_seen          <= 1'b0;
+      crc_error         <= 1'b0;
     end else begin
       accept_valid <= in_order;
       accept_kind <= in_flit.trailer.kind;
@@ -200,6 +200,7 @@ module sfx_link_rx
       pm_ctl <= link_ctl_e'(in_flit.trailer.kind_field[2:0]);
       pm_state <= pm_state_e'(in_flit.payload[1:0]);
       seq_seen <= in_good && in_sequenced;
+      crc_error <= in_bad;
     end
   end
 
