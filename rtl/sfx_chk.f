@@ -8,7 +8,6 @@ rtl/chk/sfx_in_tracker_chk.sv
 rtl/chk/sfx_link_chk.sv
 rtl/chk/sfx_link_rx_chk.sv
 rtl/chk/sfx_link_rxq_chk.sv
-rtl/chk/sfx_link_rxq_rows_chk.sv
 rtl/chk/sfx_link_switch_chk.sv
 rtl/chk/sfx_link_tx_chk.sv
 rtl/chk/sfx_link_txq_chk.sv

@@ -57,7 +57,6 @@ rtl/sfx_link.sv
 rtl/sfx_link_crc16.sv
 rtl/sfx_link_rx.sv
 rtl/sfx_link_rxq.sv
-rtl/sfx_link_rxq_rows.sv
 rtl/sfx_link_switch.sv
 rtl/sfx_link_tx_pack.sv
 rtl/sfx_link_tx_credit.sv

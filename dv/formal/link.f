@@ -7,7 +7,6 @@ fakeregfile_128x64.sv
 sfx_ram_1r1w.sv
 sfx_link_txq.sv
 sfx_link_rxq.sv
-sfx_link_rxq_rows.sv
 sfx_link_tx_pack.sv
 sfx_link_tx_credit.sv
 sfx_link_tx_replay.sv

@@ -43,7 +43,6 @@ link.f
 ../../rtl/sfx_ram_1r1w.sv
 ../../rtl/sfx_link_txq.sv
 ../../rtl/sfx_link_rxq.sv
-../../rtl/sfx_link_rxq_rows.sv
 ../../rtl/sfx_link_tx_pack.sv
 ../../rtl/sfx_link_tx_credit.sv
 ../../rtl/sfx_link_tx_replay.sv

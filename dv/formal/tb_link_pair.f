@@ -8,7 +8,6 @@ rtl/sfx_ram_1r1w.sv
 rtl/sfx_link_crc16.sv
 rtl/sfx_link_txq.sv
 rtl/sfx_link_rxq.sv
-rtl/sfx_link_rxq_rows.sv
 rtl/sfx_link_tx_pack.sv
 rtl/sfx_link_tx_credit.sv
 rtl/sfx_link_tx_replay.sv

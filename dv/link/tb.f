@@ -10,7 +10,6 @@ rtl/sfx_link_tx_if.sv
 rtl/sfx_link_crc16.sv
 rtl/sfx_link_txq.sv
 rtl/sfx_link_rxq.sv
-rtl/sfx_link_rxq_rows.sv
 rtl/sfx_link_tx_pack.sv
 rtl/sfx_link_tx_credit.sv
 rtl/sfx_link_tx_replay.sv
@@ -28,6 +27,5 @@ rtl/chk/sfx_link_tx_chk.sv
 rtl/chk/sfx_link_rx_chk.sv
 rtl/chk/sfx_link_txq_chk.sv
 rtl/chk/sfx_link_rxq_chk.sv
-rtl/chk/sfx_link_rxq_rows_chk.sv
 rtl/chk/sfx_link_switch_chk.sv
 rtl/chk/sfx_link_binds.sv

@@ -86,10 +86,14 @@ bind sfx_link_txq sfx_link_txq_chk #(
 );
 
 bind sfx_link_rxq sfx_link_rxq_chk #(
-    .WIDTH   (WIDTH),
-    .CAPACITY(CAPACITY),
-    .WRITES  (WRITES),
-    .COUNT_W (COUNT_W)
+    .WIDTH    (WIDTH),
+    .CAPACITY (CAPACITY),
+    .WRITES   (WRITES),
+    .COUNT_W  (COUNT_W),
+    .DEPTH    (DEPTH),
+    .PTR_W    (PTR_W),
+    .OUT_DEPTH(OUT_DEPTH),
+    .OUT_CNT_W(OUT_CNT_W)
 ) u_rxq_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -97,7 +101,9 @@ bind sfx_link_rxq sfx_link_rxq_chk #(
     .out_valid  (out_valid),
     .out_data   (out_data),
     .out_ready  (out_ready),
-    .occupancy  (occupancy)
+    .occupancy  (occupancy),
+    .ram_used   (ram_used),
+    .out_count  (out_count)
 );
 
 bind sfx_link_switch sfx_link_switch_chk #(
@@ -132,19 +138,3 @@ bind sfx_link_switch sfx_link_switch_chk #(
     .dat_unit       (dat_unit)
 );
 
-bind sfx_link_rxq_rows sfx_link_rxq_rows_chk #(
-    .DEPTH    (DEPTH),
-    .PTR_W    (PTR_W),
-    .SLOT_W   (SLOT_W),
-    .OUT_DEPTH(OUT_DEPTH),
-    .OUT_CNT_W(OUT_CNT_W)
-) u_rows_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .stored_rows(stored_rows),
-    .ram_wen    (ram_wen),
-    .issue      (issue),
-    .bypass     (bypass),
-    .inflight   (inflight),
-    .out_count  (out_count)
-);
