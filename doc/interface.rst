@@ -860,6 +860,10 @@ Otherwise it checks the filter (FOP_CHECK). A hit, or an eviction of its own
 line, needs no new entry and is handled as after a lookup, and a miss is tried
 again later. An eviction can wait for WbGo of a line that a proxy read holds at
 the home agent, and that read's self-snoop must not wait for an eviction entry.
+An entry that owes a WbCancel for line A counts as free only for a lookup of A.
+A victim of another line in that entry would keep its dirty data until the home
+agent takes the cancel, and the cancel can wait behind the proxy read of A whose
+lookup then finds no free entry.
 
 Sharer filter
 ~~~~~~~~~~~~~
@@ -1009,12 +1013,13 @@ review.
        for A answers first and then looks A up again, because the eviction
        entry that lends it the data frees only after the answer. An eviction
        whose WbReq already went to the home agent frees once its data is sent
-       and keeps only the WbCancel it owes. A new eviction in that entry sends
-       no WbReq before the cancel, because both carry the same ``txn``. An
-       eviction that waits for the proxy read's CompAck therefore holds no
-       entry. Waiting for the whole eviction would deadlock, because the
-       eviction's WbReq waits for the home agent's lock on A. An eviction whose
-       data a snoop already took is not waited for again.
+       and keeps only the WbCancel it owes. Only a lookup of A starts a new
+       eviction in that entry, and it sends no WbReq before the cancel, because
+       both carry the same ``txn``. An eviction that waits for the proxy read's
+       CompAck therefore holds no entry. Waiting for the whole eviction would
+       deadlock, because the eviction's WbReq waits for the home agent's lock
+       on A. An eviction whose data a snoop already took is not waited for
+       again.
    * - a foreign snoop of A at H while an inbound writeback of A is checked but
        not yet pulled
      - The snoop goes to R and takes the data there, so the writeback is

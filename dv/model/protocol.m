@@ -28,6 +28,7 @@ const
   COVER_CANCEL_PROXY: false; -- must reach an owed eviction WbCancel behind a proxy read
   COVER_CANCEL_LOCAL: false; -- must reach an owed eviction WbCancel behind a local request
   COVER_CANCEL_HELD: false;  -- must reach an eviction that waits for its entry's owed WbCancel
+  COVER_ALL_HELD: false;     -- must reach every eviction entry waiting for its owed WbCancel
   COVER_WB_EVICT: false;     -- must reach an O writeback while another socket's copy was dropped
   CHAN_DEPTH: 4;
   TO_HOME: 0;
@@ -1458,13 +1459,26 @@ ruleset s: Remote do
   end;
 end;
 
+-- An entry that owes a cancel for another line is not free for this lookup. Its
+-- next eviction would hold data until that cancel, which can wait at the home agent
+-- behind a proxy read whose own lookup needs an eviction entry.
+function evict_free_for(v: EvIdx; a: Line): boolean;
+begin
+  return evict[v].st = E_FREE & (!cancel[v].owed | cancel[v].line = a);
+end;
+
+function evict_room(a: Line): boolean;
+begin
+  return !fvalid | exists v: EvIdx do evict_free_for(v, a) end;
+end;
+
 -- A miss takes the filter's one way, and a valid victim goes to a free eviction entry.
 procedure reserve_way(a: Line);
 var v: EvIdx;
 begin
   if fvalid then
     v := 0;
-    while evict[v].st != E_FREE do v := v + 1; end;
+    while !evict_free_for(v, a) do v := v + 1; end;
     -- An inbound entry whose lookup or owner check has not yet run can match the
     -- victim, and waits or parks on the reservation. Only pinned contexts are checked.
     assert !(exists j: InIdx do inb[j].st != I_FREE & inb[j].pin & inb[j].line = ftag end)
@@ -1535,7 +1549,7 @@ ruleset i: InIdx do
   rule "self-snoop looks up after its answer"
     n.st = I_GRANTED & !n.pin
     & !(exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = n.line end)
-    & !way_pinned() & (!fvalid | exists v: EvIdx do evict[v].st = E_FREE end)
+    & !way_pinned() & evict_room(n.line)
   ==>
   begin
     assert !filter_hit(n.line) "line found in the filter after its eviction";
@@ -1550,7 +1564,7 @@ ruleset i: InIdx do
     n.st = I_SNOOP & n.ss = SS_LOOKUP
     & !(exists v: EvIdx do evict[v].st != E_FREE & evict[v].line = n.line end)
     & (filter_hit(n.line)
-       | (!way_pinned() & (!fvalid | exists v: EvIdx do evict[v].st = E_FREE end)))
+       | (!way_pinned() & evict_room(n.line)))
   ==>
   begin
     if filter_hit(n.line) then
@@ -1903,6 +1917,10 @@ cover "owed WbCancel behind a local request"
 cover "eviction waits for the WbCancel its entry owes"
   !COVER_CANCEL_HELD
   | exists v: EvIdx do evict[v].st = E_HELD end;
+
+cover "every eviction entry waits for the WbCancel it owes"
+  !COVER_ALL_HELD
+  | forall v: EvIdx do evict[v].st = E_HELD end;
 
 -- Writeback of an O copy while the filter still records another socket whose S copy
 -- was dropped silently.

@@ -26,15 +26,18 @@ PROTOCOL=(
   "quad-2addr-wb-evict REMOTES=2 LINES=2 CACHES=1 HOME_CACHE=false OUT_ENTRIES=1 IN_ENTRIES=2 OWN_READS=false UPGRADES=false WRITEBACKS=true SILENT_EVICTS=true HOME_WRITEBACKS=false ONE_LINE=true STORE_LIMIT=1 READ_LIMIT=4 COVER_CANCEL_PROXY=true COVER_WB_EVICT=true"
   "duo-evsnoop  REMOTES=1 LINES=2 CACHES=1 HOME_CACHE=true OUT_ENTRIES=1 IN_ENTRIES=1 UPGRADES=false WRITEBACKS=false SILENT_EVICTS=false HOME_WRITEBACKS=false COVER_EVICT_SNOOP=true COVER_CANCEL_LOCAL=true"
   "duo-dr7      REMOTES=1 LINES=3 CACHES=1 HOME_CACHE=true OUT_ENTRIES=1 IN_ENTRIES=1 SHARED_READS=false UPGRADES=false WRITEBACKS=false SILENT_EVICTS=false HOME_WRITEBACKS=false COVER_DR7=true COVER_EVICT_SNOOP=true COVER_CANCEL_LOCAL=true"
+  "quad-3addr-held REMOTES=2 LINES=3 CACHES=1 HOME_CACHE=false OUT_ENTRIES=1 IN_ENTRIES=2 UPGRADES=false WRITEBACKS=false SILENT_EVICTS=false HOME_WRITEBACKS=false SHARED_READS=false READ_LIMIT=4 COVER_ALL_HELD=true"
 )
 PIPELINE=(
   "inbound      INBOUND=true"
   "outbound     INBOUND=false"
 )
 
-# Memo text as written, expected to fail with the given message.
+# Rules as first written, expected to fail with the given message. A protocol
+# case names the configuration it is checked in.
 EXPECTED_FAIL=(
   "pipeline inbound-move-not-bypassed|joined the wake list of an entry that is not active|s/^  if o != NIL \& o = mvf then o := mvt; end;\$//"
+  "protocol quad-3addr-held-any-entry quad-3addr-held|deadlock|s/^  return evict\[v\].st = E_FREE \& (!cancel\[v\].owed | cancel\[v\].line = a);\$/  return evict[v].st = E_FREE;/"
 )
 
 configure() {
@@ -109,15 +112,30 @@ done
 # the checks must still find the counterexamples of the memo as written
 for line in "${EXPECTED_FAIL[@]}"; do
   IFS='|' read -r head expect edit <<< "$line"
-  read -r model name <<< "$head"
+  read -r model name base <<< "$head"
   [[ $name == *"$ONLY"* ]] || continue
   ran=$((ran + 1))
-  sed "$edit" "$SRC/$model.m" > "$OUT/$model-$name.m"
-  if cmp -s "$SRC/$model.m" "$OUT/$model-$name.m"; then
+  source=$SRC/$model.m
+  deadlock=stuttering
+  if [ -n "$base" ]; then
+    pairs=
+    for config in "${PROTOCOL[@]}"; do
+      read -r config_name config_pairs <<< "$config"
+      [ "$config_name" = "$base" ] && pairs=$config_pairs
+    done
+    source=$OUT/$model-$name-base.m
+    deadlock=stuck
+    if [ -z "$pairs" ] || ! configure "$SRC/$model.m" "$source" $pairs; then
+      printf "%-10s %-30s %12s %9s  %s\n" "$model" "$name" - - "configuration $base not found"
+      status=1; continue
+    fi
+  fi
+  sed "$edit" "$source" > "$OUT/$model-$name.m"
+  if cmp -s "$source" "$OUT/$model-$name.m"; then
     printf "%-10s %-30s %12s %9s  %s\n" "$model" "$name" - - "edit did not apply"
     status=1; continue
   fi
-  verify "$OUT/$model-$name.m" "$model-$name" stuttering
+  verify "$OUT/$model-$name.m" "$model-$name" "$deadlock"
   if [[ $RESULT == "fail: "*"$expect"* ]]; then
     RESULT="counterexample reproduced"
   else
