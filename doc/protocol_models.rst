@@ -236,6 +236,14 @@ all that two links can hold, and a third entry would never be taken.
      - 1
      - RdShared, Upgrade, writebacks of both sockets, silent evictions in the
        requesting socket
+   * - quad-3addr-held
+     - 2
+     - 3
+     - 0 / 1
+     - 1
+     - 2
+     - RdShared, Upgrade, home-socket requests, writebacks and silent evictions
+       in the requesting sockets, more than four reads
 
 No quad configuration with two lines and unbounded stimulus fits the limit with
 remote writebacks and silent evictions together. They are split over three
@@ -406,6 +414,27 @@ under eviction) has three covers:
   foreign snoop took the data. duo-evsnoop and duo-dr7 set it.
 - ``COVER_CANCEL_HELD``, a new eviction in the same entry holds its dirty data
   until the home agent has taken the cancel. quad-2addr sets it.
+- ``COVER_ALL_HELD``, every eviction entry holds an eviction this way.
+  quad-3addr-held sets it.
+
+quad-3addr-held checks whether held evictions can close a cycle. With the rules
+as first written, an entry that owed a cancel was free for any lookup, and the
+run found the deadlock ``sys/model_owed_cancel_held`` (below). The committed
+model contains the change. Its only eviction entry is then free for a lookup of
+another line only once the cancel has been taken, and the configuration passes
+with the cover reached. ``make model`` also runs it with the change taken out
+and fails unless the deadlock is still found.
+
+The cycle needs three lines. The read that waits for an eviction entry holds
+the owed line A at the home agent, so A cannot be valid in the filter, and the
+held victim is another line B. The lookup that evicted B was not for B, and not
+for A either, because the waiting read is the only active read of A at the
+bridge. By our reasoning this rules out two lines, which is why quad-2addr
+reached a held eviction and passed the drain check before the change. The
+reads are limited to four (``READ_LIMIT``), which is exactly what the
+deadlock takes. Without the limit the run took 299.9 s at a load of about
+25, too close to the limit. That run passed with the change, and without the
+change it found the deadlock after 905634 states in 188.2 s.
 
 State counts are after symmetry reduction, so each counts a class of states that
 differ only by a permutation of sockets, lines, caching agents or inbound
@@ -437,9 +466,13 @@ What the models leave out
   one or two outbound and inbound entries, far below the specification's counts.
   Quad configurations model two of the three requesting sockets. With one
   eviction entry, an owed WbCancel never waits at the home agent together with
-  the WbReq of another entry for the same line.
+  the WbReq of another entry for the same line, and a lookup never chooses
+  between an entry that owes a cancel for its line and one that owes nothing.
 - Credits other than REQ and SNP. RSP and DAT always sink, and the link queues
-  are sized so that the model asserts they never overflow.
+  are sized so that the model asserts they never overflow. The home agent
+  queues every WbReq at once, so the fabric's WbReq credits
+  (``fab_wb_out_credit``) are left out, and so is an eviction that waits for
+  one while the credits are held by WbReqs queued behind locked lines.
 - Wake lists at the home bridge are kept as an arrival rank per line, and the
   head entry wakes only when its line has no blocker left. A writeback whose
   owner check then finds a new blocker parks again at the tail.
@@ -494,6 +527,11 @@ Where the memo leaves a choice open we took the following reading.
   entry keeps its dirty data and sends no WbReq until then (``E_HELD``), because
   both would carry the same txn. An eviction whose WbReq was not yet sent owes
   nothing.
+- An entry that owes a WbCancel for line A is free only for a lookup of A.
+  Only a read that the home agent serves before the cancel can look A up, and
+  that read holds its way once the lookup is done, so the cancel is taken after
+  it and a held eviction never waits on a lookup that waits for the entry. The
+  specification states the rule in its Eviction section.
 - The home agent serves the requests waiting for a line in any order, which
   includes the specification's arrival order. An owed WbCancel is the exception.
   Requests that were already waiting when the snoop took the eviction's data may
@@ -514,14 +552,17 @@ Where the memo leaves a choice open we took the following reading.
 Counterexamples
 ---------------
 
-Five counterexamples come from the protocol model and one from the pipeline
-model, each on the memo as written. Five are protocol faults and one
+Six counterexamples come from the protocol model and one from the pipeline
+model. The first five protocol cases are on the memo as written, and
+``model_owed_cancel_held`` is on the specification as it read before its rule
+for entries that owe a WbCancel. Six are protocol faults and one
 (``model_victim_before_lookup``) is an assertion that is too strong. The
 committed models contain the proposed change in every case, so the results above
-check the protocol with the changes. Only the pipeline case is rerun by
-``make model``. The protocol cases were found while the model was built or
-reduced, and their traces are kept here. Each case names the directed test that
-it becomes, and all six are written and pass in ``make test``.
+check the protocol with the changes. The pipeline case and
+``model_owed_cancel_held`` are rerun by ``make model`` without their change. The
+other protocol cases were found while the model was built or reduced, and their
+traces are kept here. Each case names the directed test that it becomes. The
+first six are written and pass in ``make test``.
 ``sys/model_victim_before_lookup`` and ``sys/model_self_snoop_own_eviction`` run
 on duo with two caching agents of one socket, where the trace names quad or two
 requesting sockets, and the eviction is seen to come before the lookup.
@@ -642,3 +683,36 @@ foreign snoop does. The lookup then runs as a miss. The test fills the set so
 that a remote read evicts a line that another socket owns dirty, and holds the
 filter port so that a second socket's read of the victim line is accepted by the
 home agent before its self-snoop looks the filter up.
+
+``sys/model_owed_cancel_held``: an eviction held for an owed WbCancel takes the
+entry that the read ahead of the cancel needs. Found as a deadlock by
+quad-3addr-held. Lines A, B and C share the filter's one way, and there is one
+eviction entry.
+
+#. Socket 2 holds A in M, and the filter records it as owner.
+#. Socket 1's RdOwn(A) takes inbound entry 0. The home agent accepts the proxy
+   read and locks A, and the self-snoop has not yet looked the filter up.
+#. Socket 2's RdOwn(B) misses and evicts A. The back-invalidation returns
+   socket 2's dirty A, and the eviction entry sends WbReq(A), which waits at
+   the home agent behind socket 1's read. B's read completes.
+#. Entry 0's self-snoop takes the eviction's data and answers the home agent.
+   The eviction entry frees and owes the WbCancel for A. Entry 0 now needs a
+   way for A, and the way holds B.
+#. Socket 2, still holding B in M, sends RdOwn(C). Its lookup misses and evicts
+   B into the free eviction entry. The back-invalidation returns dirty B, and
+   the entry holds it without a WbReq until the cancel for A is taken. C's read
+   completes.
+#. Entry 0's lookup misses with C as a valid victim and finds no free eviction
+   entry. The home agent holds A for entry 0, so it never takes the cancel, and
+   the held eviction of B never sends its WbReq. Nothing can move.
+
+Proposed change: an eviction entry that owes a WbCancel for A is free only for
+a lookup of A. In the trace, C's lookup waits and entry 0 evicts B into the
+entry, which holds B's data. Entry 0's read completes, the home agent takes the
+cancel, and the eviction of B writes back and frees the entry for C. The test reaches the
+same state with every eviction entry of the duo build. Four reads have their
+self-snoops held at H while evictions of their lines send WbReqs that wait
+behind them and take the fabric's four WB credits. Dirty evictions of a fifth
+set take the other entries and wait for a credit, and further reads of that set
+wait for an entry. The self-snoops are then released one at a time, and every
+read must complete with the four WbCancels taken by the home agent.

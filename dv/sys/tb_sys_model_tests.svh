@@ -213,3 +213,111 @@ endtask
 task automatic test_model_self_snoop_own_eviction();
   victim_before_lookup(1);
 endtask
+
+function automatic bit wb_waiting_at_home(line_addr_t line);
+  foreach (fabric[1].home.waiting[k])
+    if (fabric[1].home.waiting[k].from_bridge && fabric[1].home.waiting[k].req.op == FREQ_WB &&
+        fabric[1].home.waiting[k].req.addr == line)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic wait_agent_bounded(input int s, input int a, input int limit, input string what, output bit done);
+  int waited;
+  waited = 0;
+  done = 1'b1;
+  while (agent(s, a).script.size() != 0 || agent(s, a).miss.size() != 0) begin
+    @(posedge clk);
+    if (++waited > limit) begin
+      tb_error($sformatf("%s: agent %0d/%0d not done after %0d cycles, sequence not reached", what, s, a, limit));
+      done = 1'b0;
+      return;
+    end
+  end
+endtask
+
+// Every eviction entry busy while the owed WbCancels wait behind proxy reads.
+// Each read of A_j by Y_j has its self-snoop held at H after the home agent
+// has locked A_j, and the read of B_j evicts A_j from way 0 of set 40 + j, so
+// the eviction's WbReq waits at the home agent behind Y_j. These WbReqs take
+// every WB credit of H's fabric. Reads of new lines in set 60, which holds
+// only dirty lines, then take the other eviction entries with writebacks that
+// wait for a credit, and the last of them find no free entry. Released one by
+// one, each self-snoop takes its line's data and frees the entry, which then
+// owes the WbCancel. The entry must go to Y_j's own lookup, because a read of
+// set 60 that takes it holds its dirty victim until the cancel, and the cancel
+// waits behind Y_j.
+task automatic test_model_owed_cancel_held();
+  localparam int FillSet = 60;
+  localparam int WaitingReads = 8;
+  int owed;
+  int waited;
+  int waiting;
+  bit done;
+  longint cancels_before;
+  line_addr_t line_a[$];
+  owed = tb_cfg::credits_wb;
+  if (owed > 4) $fatal(1, "the test has four agents for the owed cancels, the fabric grants %0d WB credits", owed);
+  fabric[1].home.max_active = 128;
+  for (int a = 0; a < REQUESTERS; a++) agent(0, a).capacity = 40;
+
+  // A_j in M in way 0 of set 40 + j, clean lines in the other ways
+  for (int j = 0; j < owed; j++) begin
+    line_a.push_back(set_line(1, 40 + j, 0));
+    script(0, j, 1, line_a[j]);
+  end
+  run_script("A lines in M");
+  for (int j = 0; j < owed; j++)
+    for (int k = 1; k < FILTER_WAYS; k++) script(0, 8 + (j * FILTER_WAYS + k) % 8, 0, set_line(1, 40 + j, k));
+  for (int k = 0; k < FILTER_WAYS; k++) script(0, k % 4, 1, set_line(1, FillSet, k));
+  run_script("sets full");
+  repeat (200) @(posedge clk);
+
+  // evictions of A_j whose WbReqs wait behind Y_j
+  for (int j = 0; j < owed; j++) begin
+    fabric[1].snoop_held[line_a[j]] = 1;
+    script(0, 4 + j, 0, line_a[j]);
+    waited = 0;
+    while (!fabric[1].home.lock.exists(line_a[j]) || fabric[1].next_snoop_of(line_a[j]) < 0) begin
+      @(posedge clk);
+      if (++waited > 10000) $fatal(1, "self-snoop of A_%0d never reached H's fabric", j);
+    end
+    script(0, 12 + j, 0, set_line(1, 40 + j, FILTER_WAYS));
+    wait_agent_bounded(0, 12 + j, 20000, "read of B", done);
+    if (!done) return;
+    repeat (200) @(posedge clk);
+    if (!wb_waiting_at_home(line_a[j])) begin
+      tb_error($sformatf("no WbReq of line %h waits at the home agent, sequence not reached", line_a[j]));
+      return;
+    end
+  end
+
+  // dirty evictions waiting for a WB credit, then reads waiting for an entry
+  for (int k = 0; k < EVICT_ENTRIES - owed + WaitingReads; k++) begin
+    script(0, 8 + k % 8, 1, set_line(1, FillSet, FILTER_WAYS + k));
+    waited = 0;
+    while (agent(0, 8 + k % 8).script.size() != 0 || agent(0, 8 + k % 8).miss.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 2000) break;
+    end
+  end
+  repeat (2000) @(posedge clk);
+  waiting = 0;
+  for (int a = 8; a < REQUESTERS; a++) waiting += agent(0, a).miss.size() + agent(0, a).script.size();
+  if (waiting == 0) begin
+    tb_error($sformatf("every read of set %0d completed, so an eviction entry was still free, sequence not reached", FillSet));
+    return;
+  end
+
+  cancels_before = fabric[1].home.cancels;
+  for (int j = 0; j < owed; j++) begin
+    fabric[1].snoop_held.delete(line_a[j]);
+    repeat (500) @(posedge clk);
+  end
+  run_script("reads after the owed cancels");
+  for (int j = 0; j < owed; j++)
+    if (agent(0, 4 + j).state_of(line_a[j]) == ST_I) tb_error($sformatf("Y_%0d does not hold line %h after its read", j, line_a[j]));
+  if (fabric[1].home.cancels - cancels_before < owed)
+    tb_error($sformatf("the home agent took %0d WbCancels, expected %0d", fabric[1].home.cancels - cancels_before, owed));
+  expect_no_errors();
+endtask

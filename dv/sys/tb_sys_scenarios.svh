@@ -645,3 +645,4 @@ end
 `SYS_TEST("model_xsnp_write_after_answer", test_model_xsnp_write_after_answer())
 `SYS_TEST("model_victim_before_lookup", test_model_victim_before_lookup())
 `SYS_TEST("model_self_snoop_own_eviction", test_model_self_snoop_own_eviction())
+`SYS_TEST("model_owed_cancel_held", test_model_owed_cancel_held())
