@@ -561,8 +561,8 @@ committed models contain the proposed change in every case, so the results above
 check the protocol with the changes. The pipeline case and
 ``model_owed_cancel_held`` are rerun by ``make model`` without their change. The
 other protocol cases were found while the model was built or reduced, and their
-traces are kept here. Each case names the directed test that it becomes. The
-first six are written and pass in ``make test``.
+traces are kept here. Each case names the directed test that it becomes, and
+all seven are written and pass in ``make test``.
 ``sys/model_victim_before_lookup`` and ``sys/model_self_snoop_own_eviction`` run
 on duo with two caching agents of one socket, where the trace names quad or two
 requesting sockets, and the eviction is seen to come before the lookup.
@@ -709,10 +709,15 @@ eviction entry.
 Proposed change: an eviction entry that owes a WbCancel for A is free only for
 a lookup of A. In the trace, C's lookup waits and entry 0 evicts B into the
 entry, which holds B's data. Entry 0's read completes, the home agent takes the
-cancel, and the eviction of B writes back and frees the entry for C. The test reaches the
-same state with every eviction entry of the duo build. Four reads have their
-self-snoops held at H while evictions of their lines send WbReqs that wait
-behind them and take the fabric's four WB credits. Dirty evictions of a fifth
-set take the other entries and wait for a credit, and further reads of that set
-wait for an entry. The self-snoops are then released one at a time, and every
-read must complete with the four WbCancels taken by the home agent.
+cancel, and the eviction of B writes back and frees the entry for C.
+
+The test builds the same situation with every eviction entry of the duo
+build. Four reads have their self-snoops held at H while evictions of their
+lines send WbReqs that wait behind them and take the fabric's four WB credits.
+Dirty evictions of a fifth set take the other entries and wait for a credit,
+and further reads of that set wait for an entry. The self-snoops are then
+released one at a time, and every read must complete with the four WbCancels
+taken by the home agent. The test passes on the RTL. Which lookup takes a freed
+entry first is the RTL's choice, so the pass does not show that the RTL keeps
+the rule. An RTL that gives the released self-snoop the entry ahead of the
+waiting reads passes as well.
