@@ -562,7 +562,8 @@ check the protocol with the changes. The pipeline case and
 ``model_owed_cancel_held`` are rerun by ``make model`` without their change. The
 other protocol cases were found while the model was built or reduced, and their
 traces are kept here. Each case names the directed test that it becomes, and
-all seven are written and pass in ``make test``.
+all seven are written. The first six pass in ``make test``, and
+``sys/model_owed_cancel_held`` is a known failure (below).
 ``sys/model_victim_before_lookup`` and ``sys/model_self_snoop_own_eviction`` run
 on duo with two caching agents of one socket, where the trace names quad or two
 requesting sockets, and the eviction is seen to come before the lookup.
@@ -717,7 +718,13 @@ lines send WbReqs that wait behind them and take the fabric's four WB credits.
 Dirty evictions of a fifth set take the other entries and wait for a credit,
 and further reads of that set wait for an entry. The self-snoops are then
 released one at a time, and every read must complete with the four WbCancels
-taken by the home agent. The test passes on the RTL. Which lookup takes a freed
-entry first is the RTL's choice, so the pass does not show that the RTL keeps
-the rule. An RTL that gives the released self-snoop the entry ahead of the
-waiting reads passes as well.
+taken by the home agent. Until the first released read completes, no read of
+the fifth set may complete, because every free entry owes a cancel for another
+line and no WB credit is left.
+
+The test fails on the RTL and is listed as known. A read of the fifth set
+completes before the first released read, so the RTL gives an entry that owes a
+WbCancel to a lookup of another line. Every read still completes in the test,
+because the released read had looked up first. The cycle of the trace closes
+when the waiting read looks up after the other one, as it does in the model
+while the way is pinned.

@@ -214,6 +214,13 @@ task automatic test_model_self_snoop_own_eviction();
   victim_before_lookup(1);
 endtask
 
+function automatic longint misses_done_of(int s, int first, int count);
+  longint total;
+  total = 0;
+  for (int a = first; a < first + count; a++) total += agent(s, a).misses_done;
+  return total;
+endfunction
+
 function automatic bit wb_waiting_at_home(line_addr_t line);
   foreach (fabric[1].home.waiting[k])
     if (fabric[1].home.waiting[k].from_bridge && fabric[1].home.waiting[k].req.op == FREQ_WB &&
@@ -254,6 +261,7 @@ task automatic test_model_owed_cancel_held();
   int waited;
   int waiting;
   bit done;
+  longint fill_done;
   longint cancels_before;
   line_addr_t line_a[$];
   owed = tb_cfg::credits_wb;
@@ -309,10 +317,23 @@ task automatic test_model_owed_cancel_held();
     return;
   end
 
+  // Until Y_0 completes, every free entry owes a cancel and the WB credits
+  // stay taken, so no read of set 60 may complete.
   cancels_before = fabric[1].home.cancels;
-  for (int j = 0; j < owed; j++) begin
-    fabric[1].snoop_held.delete(line_a[j]);
+  fill_done = misses_done_of(0, 8, 8);
+  fabric[1].snoop_held.delete(line_a[0]);
+  waited = 0;
+  while (agent(0, 4).miss.size() != 0) begin
+    @(posedge clk);
+    if (++waited > tb_cfg::drain_limit) $fatal(1, "read of A_0 not done after %0d cycles", waited);
+    if (misses_done_of(0, 8, 8) != fill_done) begin
+      tb_error($sformatf("a read of set %0d completed before Y_0's read, so it took an entry owing A_0's WbCancel", FillSet));
+      break;
+    end
+  end
+  for (int j = 1; j < owed; j++) begin
     repeat (500) @(posedge clk);
+    fabric[1].snoop_held.delete(line_a[j]);
   end
   run_script("reads after the owed cancels");
   for (int j = 0; j < owed; j++)
