@@ -725,6 +725,6 @@ line and no WB credit is left.
 The test fails on the RTL and is listed as known. A read of the fifth set
 completes before the first released read, so the RTL gives an entry that owes a
 WbCancel to a lookup of another line. Every read still completes in the test,
-because the released read had looked up first. The cycle of the trace closes
+which by our reading means that the released read looked up first. The cycle of the trace closes
 when the waiting read looks up after the other one, as it does in the model
 while the way is pinned.
