@@ -316,10 +316,10 @@ Writebacks with one line per agent, no RdOwn and no silent evictions are not a
 usable cut, because an agent in S can then never leave it and rumur reports the
 idle state as stuck.
 
-Results of one ``make model`` run (``dv/model/run.sh``) on the 8-core team
-machine, shared with other jobs at a load of 20 to 40 (states explored, wall
+Results of the last ``make model`` run (``dv/model/run.sh``) on the 8-core team
+machine, shared with other jobs at a load of about 25 (states explored, wall
 time of the verifier alone, without rumur and the C compile). It exited with
-status 0:
+status 1, because quad-2addr-evict did not finish in 300 s:
 
 .. list-table:: Results
    :header-rows: 1
@@ -332,71 +332,87 @@ status 0:
    * - protocol
      - duo-1addr
      - 423968
-     - 16.0
+     - 14.6
      - pass
    * - protocol
      - duo-2addr
      - 105004
-     - 4.8
+     - 8.2
      - pass
    * - protocol
      - quad-1addr
      - 66842
-     - 5.5
+     - 8.7
      - pass
    * - protocol
      - quad-2addr
      - 106833
-     - 11.5
+     - 21.8
      - pass, owed WbCancel behind a proxy read and a held eviction reached
    * - protocol
      - quad-2addr-evict
-     - 1875625
-     - 197.4
-     - pass
+     - -
+     - 300.3
+     - timeout, not finished in 300 s
    * - protocol
      - quad-2addr-wb
-     - 2220977
-     - 225.8
+     - 1393545
+     - 272.2
      - pass
    * - protocol
      - quad-2addr-wb-evict
-     - 806711
-     - 101.1
-     - pass, owed WbCancel behind a proxy read and O writeback meeting a
-       silent eviction reached
+     - 804071
+     - 137.3
+     - pass, owed WbCancel behind a proxy read and O writeback meeting a silent
+       eviction reached
    * - protocol
      - duo-evsnoop
-     - 715073
-     - 36.1
-     - pass, foreign snoop meets an eviction holding data, owed WbCancel
-       behind a local request reached
+     - -
+     - -
+     - not reached before the run was stopped
    * - protocol
      - duo-dr7
-     - 1022685
-     - 148.8
-     - pass, DR-7 case, foreign snoop meeting an eviction and owed WbCancel
-       behind a local request reached
+     - -
+     - -
+     - not reached before the run was stopped
+   * - protocol
+     - quad-3addr-held
+     - -
+     - -
+     - not reached before the run was stopped
    * - pipeline
      - inbound
-     - 1705
-     - 0.4
-     - pass
+     - -
+     - -
+     - not reached before the run was stopped
    * - pipeline
      - outbound
-     - 1027
-     - 0.1
-     - pass
+     - -
+     - -
+     - not reached before the run was stopped
    * - pipeline
      - inbound, memo as written
-     - 138
-     - 0.0
-     - counterexample reproduced (expected)
+     - -
+     - -
+     - not reached before the run was stopped
+   * - protocol
+     - quad-3addr-held, owed entry free for any lookup
+     - -
+     - -
+     - not reached before the run was stopped
+
+The verifier ran at less than half its earlier rate in this run. quad-2addr-evict
+reported 820 thousand states explored at 215 s, its last progress line, and was
+stopped at 300 s. The run before the rule for entries that owe a WbCancel, at a
+load of 20 to 40, finished it with 1875625 states in 197.4 s. Its check with the
+rule is therefore not complete, and it was not cut down further in this run.
 
 The owed WbCancel added states wherever a snoop can take an eviction's data.
 In the run before it was modelled, at a load of about 14, quad-2addr-wb had
 1172693 states (52.3 s), duo-dr7 712579 (20.0 s) and duo-evsnoop 742417
-(12.0 s). quad-2addr-wb now uses three quarters of the 300 s limit at this load.
+(12.0 s). The rule for entries that owe a cancel removed some of them again.
+quad-2addr-wb had 2220977 states (225.8 s) before the rule and 1393545
+(272.2 s) with it, and it uses most of the 300 s limit at this load.
 
 duo-dr7 hits its DR-7 cover, and the drain check finds no deadlock from that
 state. By the model's rules the cycle opens because the foreign snoop of the
