@@ -287,6 +287,7 @@ endtask
 
 task automatic test_platform_reset_traffic(input int cycles);
   longint errors[SOCKETS];
+  int stall_pm[SOCKETS];
   begin
     line_addr_t pool[$];
     mix_pool(pool, 24);
@@ -297,6 +298,12 @@ task automatic test_platform_reset_traffic(input int cycles);
 
   // The address map is not programmed yet, so the first request of each
   // socket, sent as soon as its credit allows, must end with an error.
+  // Backpressure is off across the release, because a stall of the fabric
+  // model would delay the first credit or request past the cycle checked.
+  for (int s = 0; s < SOCKETS; s++) begin
+    stall_pm[s] = fabric[s].stall_pm;
+    fabric[s].stall_pm = 0;
+  end
   read_at_release = 1;
   do_reset(1, 20);
   for (int s = 0; s < SOCKETS; s++) begin
@@ -314,6 +321,7 @@ task automatic test_platform_reset_traffic(input int cycles);
     if (agent(s, 0).error_done != errors[s] + 1)
       tb_error($sformatf("agent %0d/0: the request before the map was programmed did not end with an error", s));
   end
+  for (int s = 0; s < SOCKETS; s++) fabric[s].stall_pm = stall_pm[s];
   bring_up();
   test_random_mix(cycles);
 endtask
@@ -616,7 +624,8 @@ end
 `SYS_TEST("evict_race_read", test_evict_race_read(test_cycles))
 `SYS_TEST("class_out_of_credit", test_class_out_of_credit(test_cycles))
 `SYS_TESTS({"random_bit_errors", "random_bit_errors_500004", "random_bit_errors_500005"}, test_random_mix(test_cycles))
-`SYS_TESTS({"platform_reset_traffic", "platform_reset_traffic_500028"}, test_platform_reset_traffic(test_cycles))
+`SYS_TESTS({"platform_reset_traffic", "platform_reset_traffic_500028", "platform_reset_traffic_710006"},
+          test_platform_reset_traffic(test_cycles))
 `SYS_TESTS({"random_mix", "random_mix_101", "random_mix_202", "random_mix_303", "random_mix_404", "random_mix_505",
             "random_mix_606", "random_mix_500002", "random_mix_500023", "random_mix_500024"}, test_random_mix(test_cycles))
 `SYS_TEST("random_writeback", test_random_writeback(test_cycles))
