@@ -1068,102 +1068,184 @@ review.
 Completion bound
 ----------------
 
-Every request completes within a bound that follows from the entry counts and
-the latencies below. A request completes when its requester receives the last
-Data beat or an error completion, or WbGo for a writeback, and the time counts
-from the cycle it is offered at the fabric port. The bound assumes:
+Every request completes within a bound that follows from the entry counts,
+the wake lists, the link round trip and the fairness of the agents around the
+bridge. A request is offered at the fabric port in the cycle its
+``fab_req_in_valid`` is high. It completes when its requester receives the
+last Data beat or an error completion, or WbGo for a writeback.
 
-* the PHY latency ``L`` is at most 24 cycles each way;
+The bound holds under these assumptions:
+
+* the PHY latency ``L`` is at most 24 cycles each way, and no flit needs more
+  than ``R`` resends (``R`` = 0 without bit errors, else ``REPLAY_LIMIT``);
 * a home agent sends data or WbGo within ``A`` cycles of taking a request up,
-  its local snoops included and its snoop of the bridge excluded, and serves
-  the requests for one line in arrival order;
-* fair backpressure: every fabric receiver accepts an offered message within
-  ``B`` cycles, and every caching agent answers a snoop, sends its CompAck and
-  sends its writeback data within ``B`` cycles;
-* a caching agent has one request per line outstanding, so at most ``N_R`` = 16
-  requests for a line wait at R and ``N_H`` = 16 local requests wait ahead of
-  the bridge at the home agent;
-* no bit errors, or at most ``REPLAY_LIMIT`` resends of any flit.
+  its local snoops included and its snoop of the bridge excluded, takes a
+  request up as soon as the earlier requests for its line are done, and
+  serves the requests for one line in arrival order;
+* fair backpressure: a fabric receiver that holds none of the bridge's
+  credits of a class returns one within ``B`` cycles, and the combined answer
+  to a bridge snoop, a CompAck after Data and writeback data after WbGo reach
+  the bridge's port within ``B`` cycles, cycles without an ingress credit for
+  them not counted;
+* a link leaves standby or sleep within ``P`` cycles of a request for it.
 
-The terms, with their values for the duo build at ``L`` = 12, ``A`` = 40, ``B``
-= 16, ``BI_PACK_TIMEOUT`` = 16 and ``ROTATE_QUANTUM`` = 1:
+Four terms describe the traffic:
+
+=========  =================================================================
+term       meaning
+=========  =================================================================
+``N_R``    requesters of one socket that use one line (at most 16)
+``N_H``    local requesters of the home socket that use one line (at most 16)
+``M_H``    local reads that the home agents of a socket run at once, at most the local lines in use
+``X_H``    lines of one home in use by other sockets
+``E``      1 if more than 16 lines of one home in use by other sockets share a filter set, else 0
+=========  =================================================================
+
+With ``E`` = 0 no lookup finds its set fully pinned and no eviction starts,
+so the pin and eviction terms drop out.
+
+Pool waits are counted in rounds. A context that needs one of ``n`` entries,
+behind at most ``u`` others, waits ``ceil(u / n)`` lifetimes of an entry. The
+terms, in cycles, with ``F`` = 1 for duo and 2 for quad (cycles per flit
+slot), ``c_REQ``, ``c_SNP`` and ``c_RSP`` the link credits and ``IN`` the
+inbound entries of one link (64 duo, 21 quad):
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 58 30
+   :widths: 12 58 15 15
 
    * - term
      - formula and meaning
-     - value (cycles)
+     - duo
+     - quad
    * - ``Wq``
-     - 64 + ceil((c_REQ + c_SNP + c_RSP) / 3), the flits that can be queued
-       ahead of a message on one link (DAT credits and the headers that the
-       other VCs' credits allow)
-     - 118 (quad 96)
+     - 64 + ceil((c_REQ + c_SNP + c_RSP) / 3), flits queued ahead of a message
+       on one link
+     - 118
+     - 96
    * - ``h``
-     - L + 8 + Wq, plus 1 in quad, one link message
+     - L + 8 + F Wq + R (128 + 64 F + 2L + 16), one link message, each resend
+       costing a replay time-out, the replay buffer and a round trip
      - 138
+     - 212
    * - ``s``
      - 3B + 9, a remote snoop entry at the peer
      - 57
+     - 57
    * - ``Tsnp``
-     - 4h + 2s, a remote snoop as the home bridge sees it, SNP credit wait
-       included
-     - 666
+     - ceil((min(X_H, IN) + min(M_H, 16) + 32E) / c_SNP) (2h + s), plus P in
+       quad, a remote snoop with its SNP credit wait
+     - 1,332
+     - 6,196
    * - ``Tloc``
-     - A + Tsnp + 2B, one local transaction that the home agent serves first
-     - 738
+     - A + ceil(M_H / 16) (Tsnp + 10) + 2B, one local transaction at the home
+       agent, the foreign snoop entry wait included
+     - 5,440
+     - 24,896
    * - ``Tack``
-     - 2h + 2B + 8, lifetime of a CompAck table entry, the longest wait for
-       one
-     - 316
+     - 2h + 3B + 10, lifetime of a CompAck table entry, also the longest wait
+       for one
+     - 334
+     - 482
    * - ``Trel``
-     - max(2h + 3B + Tack + 10, B + N_H Tloc + A + 2h + 2B + 10), the longest
-       a pin is held after its lookup (a read, or a writeback waiting for WbGo)
-     - 12,182
+     - max(A + 2 Tack, B + N_H Tloc + A + 2h + 2B + 10), the longest a pin is
+       held after its lookup (a read, or a writeback waiting for WbGo)
+     - 87,414
+     - 398,858
    * - ``Wpin``
-     - ceil(80 / 16) Trel, the wait of a self-snoop that found all ways pinned
-       (at most 80 waiting contexts, served 16 per release round)
-     - 60,910
-   * - ``Tself``
-     - 6 + Wpin + (BI_PACK_TIMEOUT + Tsnp) + Tsnp + B, a self-snoop, waiting
-       for an eviction's responses included
-     - 62,280
-   * - ``Thold``
-     - 3 + B + N_H Tloc + A + Tself + 2 + h + 5 + 2B + h + Tack + 3 + B, the
-       time a remote read holds its line at the home bridge
-     - 74,797
+     - E ceil(IN / 16) Trel, a lookup that found its set fully pinned
+     - 349,656
+     - 1,595,432
    * - ``Tev``
-     - BI_PACK_TIMEOUT + Tsnp + 3B + N_H Tloc + A + 2, an eviction with a dirty
-       writeback
-     - 12,580
-   * - ``WH``
-     - (S - 2) Thold + Tev, waiting at H behind other sockets' requests and an
-       eviction of the line
-     - 12,580
+     - E (BI_PACK_TIMEOUT + Tsnp + 3B + N_H Tloc + A + 2), an eviction with a
+       dirty writeback
+     - 88,478
+     - 404,638
+   * - ``Tself``
+     - 6 + Wpin + ceil(IN / 32) Tev + E (BI_PACK_TIMEOUT + Tsnp) + Tsnp + B, a
+       self-snoop, the waits for an eviction entry and for an eviction's
+       responses included
+     - 529,314
+     - 2,417,138
+   * - ``Tin``
+     - max(Tack, Tsnp + 10, Tev) + B + N_H Tloc + A + Tself + Tack + 2F + 2B,
+       an inbound entry from its allocation to the move into the CompAck
+       table, parked behind the line's previous context
+     - 705,256
+     - 3,220,686
    * - ``Tout``
-     - 2 WH + 2 Thold + 2h + 4, an active outbound transaction, REQ credit wait
-       included
-     - 175,034
-   * - ``Tarb``
-     - ceil(((N_R - 1) ROTATE_QUANTUM + 1) / (64 / N_R)) Tout, allocation
-       (at least 64 / N_R lines are active when the outbound tracker is full)
-     - 700,136
+     - (max(ceil(min(X_H, 64) / c_REQ), 1) - 1) (Tin + 2h) + 2h + (S - 1) Tin
+       + 2B, an active outbound transaction, its REQ credit wait and the
+       other sockets' requests for the line at the home included
+     - 705,564
+     - 19,325,844
+   * - ``Talloc``
+     - ceil(32 / floor(64 / N_R)) Tout, allocation with the outbound tracker
+       full, 32 allocations of the rotating arbiter at one per ``floor(64 /
+       N_R)`` retirements in every ``Tout``
+     - 5,644,512
+     - 154,606,752
    * - ``Treq``
-     - Tarb + N_R Tout, the bound
-     - 3,500,680
+     - P + Talloc + N_R Tout, the bound
+     - 16,933,960
+     - 463,820,680
 
-The testbench watchdog is ``Treq``, 3,500,680 cycles for the default duo
-configuration. The quad build gives 8,403,360 cycles and a 24-cycle PHY
-3,728,680 cycles. Runs with bit errors add ``REPLAY_LIMIT`` x (128 + 64 + 2L +
-16) to ``h``, which gives 38,764,680 cycles for the default configuration. A
-test whose traffic never lets two requesters share a line may use ``N_R`` = 1
-and ``N_H`` = 0, which gives 24,964 cycles.
+The values in the table are those of full load (``N_R`` = ``N_H`` = 16,
+``M_H`` = ``X_H`` = 64, ``E`` = 1) with ``L`` = 12, ``R`` = 0, ``A`` = 40,
+``B`` = 16, ``BI_PACK_TIMEOUT`` = 16 and ``P`` = 424 (the handshake resend
+interval, entry and exit of the testbench PHY's sleep, and 8). ``Treq`` for
+other loads:
 
-We know the bound is loose. It is dominated by adversarial same-line traffic from all
-32 agents and by self-snoops that find every way of their set pinned, and it has
-not been checked by a proof or a model. Every test also checks at its end that
-every request has completed and every credit has returned.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - load
+     - duo, B = 16
+     - quad, B = 16
+     - duo, B = 32 (testbench)
+     - quad, B = 32 (testbench)
+   * - full load
+     - 16,933,960
+     - 463,820,680
+     - 19,426,120
+     - 507,357,832
+   * - ``M_H`` = ``X_H`` = 16, ``E`` = 0, ``N_R`` = ``N_H`` = 16
+     - 194,104
+     - 3,192,472
+     - 230,584
+     - 3,487,000
+   * - one requester per line, no local reads (``N_H`` = ``M_H`` = 0)
+     - 4,616
+     - 102,136
+     - 5,288
+     - 111,608
+
+A 24-cycle PHY gives 18,128,584 cycles at full load in duo, and ``R`` = 8
+gives 201,702,472. The pool waits nest inside the same-line waits, so the full
+load value is far above any run we make. It is a worst case for the
+assumptions above, derived by hand from the rules of this document and not
+checked by a proof or a model.
+
+A few cases fall outside these assumptions and have their own rule:
+
+* A request that is open at its bridge when the link to the line's home
+  becomes fatal there completes, with the error of the section on the fatal
+  link error, within ``Tdrain`` = (2 x 64 + 16) B + 8 cycles of the error.
+* The far end of a link that failed by the replay limit sees the error only
+  when its own replays run out, within ``Tdetect`` = 9 (112 + 64 F + 2L + 16)
+  cycles for ``REPLAY_LIMIT`` = 8, and its requests then drain within
+  ``Tdrain``.
+* A request open at a reset of its bridge is ended by the reset. Its
+  requester's socket completes it as described in the section on isolation.
+* A request that was open while an agent held its answers, or the fabric its
+  credits, beyond ``B`` has no bound.
+
+The testbenches check every request against ``Treq`` with ``L``, ``R`` and
+``B`` of the run (``B`` = 32 for their agents and fabric) and with ``N_R``,
+``N_H``, ``M_H``, ``X_H`` and ``E`` taken from the lines that the agents have
+used so far. Every test also checks at its end that every request has
+completed and every credit has returned.
 
 Power
 -----
