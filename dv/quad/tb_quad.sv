@@ -398,6 +398,81 @@ module tb_quad;
     );
   end
 
+  // LOST LINKS
+  // A fall of phy_link_up outside reset, or a transmitter that stops while
+  // its link is up and active, which only the replay limit does, is a fatal
+  // error of that link. From that cycle the reference model applies the
+  // lost-link rule to the two sockets, and the fatal end must raise its
+  // interrupt within a few cycles.
+  localparam int StopSettle = 8;  // cycles of PM_ACTIVE before a missing beat counts
+  localparam int IrqDelay = 4;
+
+  bit link_was_up[SOCKETS][LINKS] = '{default: 0};
+  bit link_lost[SOCKETS][LINKS] = '{default: 0};
+  int must_send[SOCKETS][LINKS] = '{default: 0};
+  int irq_due[SOCKETS] = '{default: 0};
+
+  always @(posedge clk)
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (irq_due[s] > 0) begin
+        if (irq[s] === 1'b1) irq_due[s] = 0;
+        else if (--irq_due[s] == 0) tb_error($sformatf("socket %0d: transmitter stopped with no interrupt", s));
+      end
+      for (int l = 0; l < LINKS; l++) begin
+        if (bridge_rst_n[s] !== 1'b1) begin
+          link_was_up[s][l] <= 0;
+          link_lost[s][l] = 0;
+          must_send[s][l] = 0;
+          irq_due[s] = 0;
+        end else if (link_up[s][l] === 1'b1) begin
+          link_was_up[s][l] <= 1;
+          must_send[s][l] = link_was_up[s][l] && pm_req[s][2*l+:2] == PM_ACTIVE && pm_ack[s][l] === 1'b1 ?
+              must_send[s][l] + 1 : 0;
+          if (must_send[s][l] > StopSettle && tx_valid[s][l] !== 1'b1 && !link_lost[s][l]) begin
+            link_lost[s][l] = 1;
+            irq_due[s] = IrqDelay;
+            tb_link_fatal(s, peer_of(s, l), $sformatf("its transmitter on link %0d stopped with the link up and active", l));
+            if (ref_model != null) ref_model.lose_link(s, peer_of(s, l));
+          end
+        end else if (link_was_up[s][l] && !link_lost[s][l]) begin
+          link_lost[s][l] = 1;
+          tb_link_fatal(s, peer_of(s, l), $sformatf("phy_link_up of link %0d fell", l));
+          if (ref_model != null) ref_model.lose_link(s, peer_of(s, l));
+        end
+      end
+    end
+
+  // COMPLETION BOUND MONITORS
+  for (genvar s = 0; s < SOCKETS; s++) begin : g_bound
+    tb_bound_mon #(
+        .SOCKET(s)
+    ) u_bound (
+        .clk(clk),
+        .rst_n(bridge_rst_n[s]),
+        .req_in_valid(req_in_valid[s]),
+        .req_in(req_in[s]),
+        .rsp_out_valid(rsp_out_valid[s]),
+        .rsp_out(rsp_out[s]),
+        .dat_out_valid(dat_out_valid[s]),
+        .dat_out(dat_out[s]),
+        .snp_out_valid(snp_out_valid[s]),
+        .snp_out(snp_out[s]),
+        .rsp_in_valid(rsp_in_valid[s]),
+        .rsp_in(rsp_in[s]),
+        .rsp_in_credit(rsp_in_credit[s]),
+        .dat_in_valid(dat_in_valid[s]),
+        .dat_in(dat_in[s]),
+        .dat_in_credit(dat_in_credit[s]),
+        .req_out_valid(req_out_valid[s]),
+        .req_out(req_out[s]),
+        .req_out_credit(req_out_credit[s]),
+        .wb_out_credit(wb_out_credit[s]),
+        .snp_out_credit(snp_out_credit[s]),
+        .rsp_out_credit(rsp_out_credit[s]),
+        .dat_out_credit(dat_out_credit[s])
+    );
+  end
+
   // FABRIC MODELS
   bit fabric_run = 0;
 
@@ -416,6 +491,7 @@ module tb_quad;
       end
     end else if (fabric_run) begin
       tb_cfg::now++;
+      tb_fabric::update_hold();
       for (int s = 0; s < SOCKETS; s++) begin
         if (!bridge_reset[s]) begin
           fabric[s].take_credits(req_in_credit[s], snp_in_credit[s], rsp_in_credit[s], dat_in_credit[s]);

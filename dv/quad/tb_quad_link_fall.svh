@@ -89,7 +89,7 @@ endfunction
 
 function automatic void fall_round_start(int home, int lost);
   $display("round at home %0d, socket %0d lost", home, lost);
-  tb_cfg::request_bound = int'(tb_request_bound(SOCKETS, PHY_LATENCY_MAX, 0, REQUESTERS, REQUESTERS));
+  tb_footprint::start(SOCKETS, PHY_LATENCY_MAX, 0);
   header_log.delete();
   header_log_on = 1;
 endfunction

@@ -245,6 +245,10 @@ task automatic finish_test(input int drain_limit);
   end
   show_link_summary();
   show_error_log();
+  g_bound[0].u_bound.report();
+  g_bound[1].u_bound.report();
+  g_bound[2].u_bound.report();
+  g_bound[3].u_bound.report();
   $display("reference model: %0d reads checked, %0d state checks", ref_model.reads_checked, ref_model.state_checks);
   if (ref_model.reads_checked == 0) tb_error("no read was checked");
   for (int s = 0; s < SOCKETS; s++) begin
@@ -315,15 +319,14 @@ initial begin
   if ($value$plusargs("backpressure=%d", backpressure))
     for (int s = 0; s < SOCKETS; s++) fabric[s].stall_pm = backpressure;
 
-  // Completion bound Treq of the quad build, interface specification,
-  // section Completion bound, for the longest PHY latency of the run.
-  tb_cfg::request_bound = int'(tb_request_bound(SOCKETS, tb_phy_cfg::latency + phy_spread, tb_phy_cfg::error_ppm != 0,
-                                                REQUESTERS, REQUESTERS));
+  // completion bound for the longest PHY latency of the run
+  tb_footprint::start(SOCKETS, tb_phy_cfg::latency + phy_spread, tb_phy_cfg::error_ppm != 0 ? 8 : 0);
   if ($test$plusargs("rtl_asserts_off")) begin
     checkers_off = 1;
     $assertoff;
   end
-  $display("test %s seed %0d, completion bound %0d cycles", test_name, seed, tb_cfg::request_bound);
+  $display("test %s seed %0d, completion bound %0d cycles (%s)", test_name, seed, tb_cfg::request_bound,
+           tb_footprint::text());
   do_reset(1, 10);
   bring_up();
   test_go = 1;

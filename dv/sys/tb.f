@@ -7,4 +7,5 @@ dv/sys/tb_phy.sv
 dv/sys/tb_link_mon.sv
 dv/sys/tb_power_mon.sv
 dv/sys/tb_reset_mon.sv
+dv/sys/tb_bound_mon.sv
 dv/sys/tb_sys.sv

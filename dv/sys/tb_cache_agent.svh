@@ -162,6 +162,7 @@ class tb_cache_agent;
     entry.taken = 0;
     wb[line] = entry;
     wb_by_txn[int'(entry.txn)] = 1;
+    tb_footprint::note(line, who, max_out);
     state.delete(line);
     data.delete(line);
     req = '0;
@@ -190,6 +191,7 @@ class tb_cache_agent;
     req.src = node_t'(id);
     req.txn = tag_t'(take_txn());
     miss[int'(req.txn)] = entry;
+    tb_footprint::note(line, who, max_out);
     tb_trace(line, $sformatf("agent %0d/%0d issues %s tag %0d", socket, id, op.name(), req.txn));
     busy[line] = 1;
     fabric.ca_request(id, req);
@@ -471,17 +473,17 @@ class tb_cache_agent;
 
   function void watchdog();
     foreach (miss[txn])
-      if (tb_cfg::now - miss[txn].issued > tb_cfg::request_bound) begin
+      if (tb_cfg::now - miss[txn].issued > tb_cfg::drain_limit) begin
         tb_fabric::dump_line(miss[txn].line);
         $fatal(1, "[%0d] agent %0d/%0d: %s of line %h (tag %h) issued at %0d not complete after %0d cycles",
                tb_cfg::now, socket, id, miss[txn].op.name(), miss[txn].line, txn, miss[txn].issued,
-               tb_cfg::request_bound);
+               tb_cfg::drain_limit);
       end
     foreach (wb[line])
-      if (!wb[line].go && tb_cfg::now - wb[line].issued > tb_cfg::request_bound) begin
+      if (!wb[line].go && tb_cfg::now - wb[line].issued > tb_cfg::drain_limit) begin
         tb_fabric::dump_line(line);
         $fatal(1, "[%0d] agent %0d/%0d: writeback of line %h issued at %0d got no WbGo within %0d cycles",
-               tb_cfg::now, socket, id, line, wb[line].issued, tb_cfg::request_bound);
+               tb_cfg::now, socket, id, line, wb[line].issued, tb_cfg::drain_limit);
       end
   endfunction
 endclass

@@ -28,6 +28,12 @@ class tb_rng;
 endclass
 
 // SETTINGS AND GLOBAL STATE
+typedef struct {
+  int socket;  // bridge whose requests are affected
+  int home;  // socket across the failed link
+  bit far_end;  // the error was raised at the other end
+} tb_link_event_t;
+
 class tb_cfg;
   static longint now = 0;
   static int errors = 0;
@@ -40,7 +46,6 @@ class tb_cfg;
   static int ack_delay_min = 0;  // CompAck after a grant
   static int ack_delay_max = 3;
   static int wb_delay_max = 3;  // WbData after WbGo
-  static int request_bound = 3500680;  // Treq of the default duo build
   static int drain_limit = 200000;  // hang watchdog of a test phase
   static bit errors_allowed = 0;  // error completions on mapped lines
   static bit poison_allowed = 0;
@@ -53,6 +58,16 @@ class tb_cfg;
   static int credits_dat = 16;
 
   static addr_range_t map[ADDR_RANGES];
+
+  // completion bound of the run
+  static int fair = 32;  // B of the testbench agents and fabric
+  static int resends = 0;  // R, REPLAY_LIMIT in runs with bit errors
+  static longint request_bound = 0;
+  static longint drain_bound = 0;
+  static longint detect_bound = 0;
+  static bit bound_hold = 0;  // an agent or the fabric holds its answers beyond B this cycle
+  static longint holds_seen = 0;  // cycles with such a hold
+  static tb_link_event_t link_events[$];  // fatal link errors, in order
 endclass
 
 function automatic void tb_error(string text);
@@ -119,41 +134,190 @@ function automatic string tb_state_name(moesi_e state);
 endfunction
 
 // COMPLETION BOUND
-// Treq of the interface specification, section Completion bound, computed from
-// its terms with A = 40, B = 16, BI_PACK_TIMEOUT = 16 and ROTATE_QUANTUM = 1.
-// Bit errors add REPLAY_LIMIT resends to the link term h.
+// Interface specification, section Completion bound. The traffic terms come
+// from the lines that the agents have used so far, so the bound only grows
+// during a run. P is that of the testbench PHY (sleep entry 32, exit 256).
+localparam int TbPowerAllowance = 128 + 32 + 256 + 8;
+
 function automatic longint tb_ceil_div(longint numerator, longint denominator);
   return (numerator + denominator - 1) / denominator;
 endfunction
 
-function automatic longint tb_request_bound(int sockets, int latency, bit bit_errors, int line_requesters,
-                                            int home_requests);
-  longint home_time, fair, pack_wait, quantum, replay_limit;
-  longint link_req, link_snp, queued, hop, snoop_entry, t_snp, t_loc, t_ack, t_rel, w_pin, t_self, t_hold, t_ev;
-  longint w_home, t_out, t_arb;
-  home_time = 40;
-  fair = 16;
+typedef struct {
+  int sockets;
+  int latency;  // L
+  int fair;  // B
+  int home_time;  // A
+  int resends;  // R
+  int line_requesters;  // N_R
+  int home_requests;  // N_H
+  int home_reads;  // M_H
+  int exported;  // X_H
+  bit set_full;  // E
+} tb_bound_in_t;
+
+typedef struct {
+  longint hop;
+  longint snoop;
+  longint local_txn;
+  longint self_snoop;
+  longint inbound;
+  longint outbound;
+  longint alloc;
+  longint request;
+  longint drain;
+  longint detect;
+} tb_bound_t;
+
+function automatic longint tb_max(longint a, longint b);
+  return a > b ? a : b;
+endfunction
+
+function automatic tb_bound_t tb_bound_terms(tb_bound_in_t in);
+  tb_bound_t t;
+  longint slot, req_credits, snp_credits, in_entries, queued, entry, pack_wait, issuers;
+  longint foreign, ack_entry, pin_release, pin_wait, evict, evict_wait, park;
+  slot = in.sockets == 2 ? 1 : 2;
+  req_credits = in.sockets == 2 ? 64 : 21;
+  snp_credits = in.sockets == 2 ? 32 : 10;
+  in_entries = req_credits * (in.sockets - 1);
   pack_wait = 16;
-  quantum = 1;
-  replay_limit = 8;
-  link_req = sockets == 2 ? 64 : 21;
-  link_snp = sockets == 2 ? 32 : 10;
-  queued = 64 + tb_ceil_div(link_req + link_snp + LINK_RSP_CREDITS, 3);
-  hop = latency + 8 + queued + (sockets > 2 ? 1 : 0);
-  if (bit_errors) hop += replay_limit * (128 + 64 + 2 * latency + 16);
-  snoop_entry = 3 * fair + 9;
-  t_snp = 4 * hop + 2 * snoop_entry;
-  t_loc = home_time + t_snp + 2 * fair;
-  t_ack = 2 * hop + 2 * fair + 8;
-  t_rel = 2 * hop + 3 * fair + t_ack + 10;
-  if (fair + home_requests * t_loc + home_time + 2 * hop + 2 * fair + 10 > t_rel)
-    t_rel = fair + home_requests * t_loc + home_time + 2 * hop + 2 * fair + 10;
-  w_pin = tb_ceil_div(80, 16) * t_rel;
-  t_self = 6 + w_pin + (pack_wait + t_snp) + t_snp + fair;
-  t_hold = 3 + fair + home_requests * t_loc + home_time + t_self + 2 + hop + 5 + 2 * fair + hop + t_ack + 3 + fair;
-  t_ev = pack_wait + t_snp + 3 * fair + home_requests * t_loc + home_time + 2;
-  w_home = (sockets - 2) * t_hold + t_ev;
-  t_out = 2 * w_home + 2 * t_hold + 2 * hop + 4;
-  t_arb = tb_ceil_div((line_requesters - 1) * quantum + 1, OUT_ENTRIES / line_requesters) * t_out;
-  return t_arb + line_requesters * t_out;
+
+  // link message and remote snoop
+  queued = REPLAY_DEPTH + tb_ceil_div(req_credits + snp_credits + LINK_RSP_CREDITS, 3);
+  t.hop = in.latency + 8 + slot * queued + in.resends * (2 * REPLAY_DEPTH + slot * REPLAY_DEPTH + 2 * in.latency + 16);
+  entry = 3 * in.fair + 9;
+  issuers = (in.exported < in_entries ? in.exported : in_entries) + (in.home_reads < XSNP_ENTRIES ? in.home_reads : XSNP_ENTRIES) +
+      (in.set_full ? EVICT_ENTRIES : 0);
+  t.snoop = tb_ceil_div(issuers, snp_credits) * (2 * t.hop + entry);
+  if (in.sockets > 2) t.snoop += TbPowerAllowance;
+
+  // home socket
+  foreign = t.snoop + 10;
+  t.local_txn = in.home_time + tb_ceil_div(in.home_reads, XSNP_ENTRIES) * foreign + 2 * in.fair;
+  ack_entry = 2 * t.hop + 3 * in.fair + 10;
+  pin_release = tb_max(in.home_time + 2 * ack_entry,
+                   in.fair + in.home_requests * t.local_txn + in.home_time + 2 * t.hop + 2 * in.fair + 10);
+  pin_wait = in.set_full ? tb_ceil_div(in_entries, FILTER_WAYS) * pin_release : 0;
+  evict = in.set_full ? pack_wait + t.snoop + 3 * in.fair + in.home_requests * t.local_txn + in.home_time + 2 : 0;
+  evict_wait = tb_ceil_div(in_entries, EVICT_ENTRIES) * evict;
+  t.self_snoop = 6 + pin_wait + evict_wait + (in.set_full ? pack_wait + t.snoop : 0) + t.snoop + in.fair;
+  park = tb_max(tb_max(ack_entry, foreign), evict);
+  t.inbound = park + in.fair + in.home_requests * t.local_txn + in.home_time + t.self_snoop + ack_entry + 2 * slot +
+      2 * in.fair;
+
+  // requesting socket
+  t.outbound = (tb_max(tb_ceil_div(in.exported < OUT_ENTRIES ? in.exported : OUT_ENTRIES, req_credits), 1) - 1) *
+      (t.inbound + 2 * t.hop) + 2 * t.hop + (in.sockets - 1) * t.inbound + 2 * in.fair;
+  t.alloc = tb_ceil_div(2 * REQUESTERS, OUT_ENTRIES / in.line_requesters) * t.outbound;
+  t.request = TbPowerAllowance + t.alloc + in.line_requesters * t.outbound;
+
+  // lost link
+  t.drain = (2 * OUT_ENTRIES + 16) * in.fair + 8;
+  t.detect = 9 * (112 + slot * REPLAY_DEPTH + 2 * in.latency + 16);
+  return t;
+endfunction
+
+// TRAFFIC TERMS
+// Every line an agent asks for is noted here, before its request leaves.
+class tb_footprint;
+  static bit used[line_addr_t][int];  // by holder id
+  static int requesters[line_addr_t][int];  // distinct agents by socket
+  static int local_lines[int];  // lines of each home used by its own agents
+  static int exported[int];  // lines of each home used by other sockets
+  static int set_lines[int][int];  // exported lines of each home by filter set
+  static bit local_seen[line_addr_t];
+  static bit exported_seen[line_addr_t];
+  static int max_out = 4;  // largest request count an agent may have open
+  static tb_bound_in_t in = '{sockets: 2, latency: 12, fair: 16, home_time: 40, resends: 0, line_requesters: 1,
+                              home_requests: 0, home_reads: 0, exported: 0, set_full: 0};
+  static tb_bound_t terms;
+
+  static function void update();
+    terms = tb_bound_terms(in);
+    tb_cfg::request_bound = terms.request;
+    tb_cfg::drain_bound = terms.drain;
+    tb_cfg::detect_bound = terms.detect;
+  endfunction
+
+  static function void start(int sockets, int latency, int resends);
+    in.sockets = sockets;
+    in.latency = latency;
+    in.fair = tb_cfg::fair;
+    in.resends = resends;
+    update();
+  endfunction
+
+  static function void note(line_addr_t line, int who, int agent_max_out);
+    socket_t home;
+    int socket;
+    int home_socket;
+    int count;
+    bit changed;
+    if (!tb_decode(line, home)) return;
+    if (used.exists(line) && used[line].exists(who)) return;
+    home_socket = int'(home);
+    socket = who / REQUESTERS;
+    used[line][who] = 1;
+    count = requesters.exists(line) && requesters[line].exists(socket) ? requesters[line][socket] + 1 : 1;
+    requesters[line][socket] = count;
+    changed = 0;
+    if (agent_max_out > max_out) max_out = agent_max_out;
+    if (socket == home_socket) begin
+      if (count > in.home_requests) begin
+        in.home_requests = count;
+        changed = 1;
+      end
+      if (!local_seen.exists(line)) begin
+        local_seen[line] = 1;
+        local_lines[home_socket] = local_lines.exists(home_socket) ? local_lines[home_socket] + 1 : 1;
+      end
+    end else begin
+      if (count > in.line_requesters) begin
+        in.line_requesters = count;
+        changed = 1;
+      end
+      if (!exported_seen.exists(line)) begin
+        int set;
+        exported_seen[line] = 1;
+        exported[home_socket] = exported.exists(home_socket) ? exported[home_socket] + 1 : 1;
+        set = int'(line % FILTER_SETS);
+        set_lines[home_socket][set] = set_lines.exists(home_socket) && set_lines[home_socket].exists(set) ?
+            set_lines[home_socket][set] + 1 : 1;
+        if (exported[home_socket] > in.exported) begin
+          in.exported = exported[home_socket];
+          changed = 1;
+        end
+        if (set_lines[home_socket][set] > FILTER_WAYS && !in.set_full) begin
+          in.set_full = 1;
+          changed = 1;
+        end
+      end
+    end
+    foreach (local_lines[h]) begin
+      count = local_lines[h] < REQUESTERS * max_out ? local_lines[h] : REQUESTERS * max_out;
+      if (count > in.home_reads) begin
+        in.home_reads = count;
+        changed = 1;
+      end
+    end
+    if (changed) update();
+  endfunction
+
+  static function string text();
+    return $sformatf("N_R %0d, N_H %0d, M_H %0d, X_H %0d, E %0d, L %0d, B %0d, R %0d", in.line_requesters, in.home_requests,
+                     in.home_reads, in.exported, in.set_full, in.latency, in.fair, in.resends);
+  endfunction
+endclass
+
+// Requests at s for lines of the peer drain at once, those at the peer once
+// its own replays run out.
+function automatic void tb_link_fatal(int s, int peer, string why);
+  tb_link_event_t event_near;
+  tb_link_event_t event_far;
+  $display("[%0d] socket %0d: fatal link error toward socket %0d, %s", tb_cfg::now, s, peer, why);
+  event_near = '{socket: s, home: peer, far_end: 0};
+  event_far = '{socket: peer, home: s, far_end: 1};
+  tb_cfg::link_events.push_back(event_near);
+  tb_cfg::link_events.push_back(event_far);
 endfunction

@@ -420,10 +420,28 @@ class tb_fabric;
     return -1;
   endfunction
 
-  // First snoop for the bridge whose line is not held, -1 if none.
+  // First snoop for the bridge whose line is not held, -1 if none. A
+  // self-snoop needs no credit, so it passes a foreign snoop that waits for one.
   function int next_snoop();
-    foreach (snp_queue[k]) if (!snoop_held.exists(snp_queue[k].addr)) return k;
+    foreach (snp_queue[k])
+      if (!snoop_held.exists(snp_queue[k].addr) && (snp_queue[k].self_snoop || snp_credit > 0)) return k;
     return -1;
+  endfunction
+
+  // HELD ANSWERS
+  // A test that holds answers or credits breaks fair backpressure, and the
+  // completion bound monitor leaves out the requests open meanwhile.
+  function bit holding();
+    if (snoop_held.size() != 0) return 1;
+    for (int c = 0; c < CLASSES; c++) if (egress_hold[c]) return 1;
+    for (int a = 0; a < REQUESTERS; a++) if (agent[a].hold_acks || agent[a].hold_snoops) return 1;
+    return 0;
+  endfunction
+
+  static function void update_hold();
+    tb_cfg::bound_hold = 0;
+    foreach (sockets[s]) if (sockets[s].holding()) tb_cfg::bound_hold = 1;
+    if (tb_cfg::bound_hold) tb_cfg::holds_seen++;
   endfunction
 
   function void tick();
@@ -447,7 +465,7 @@ class tb_fabric;
 
     snp_in_valid = 0;
     k_snp = next_snoop();
-    if (k_snp >= 0 && (snp_queue[k_snp].self_snoop || snp_credit > 0) && !stall(CLASS_SNP)) begin
+    if (k_snp >= 0 && !stall(CLASS_SNP)) begin
       snp_in_valid = 1;
       snp_in = snp_queue[k_snp];
       snp_queue.delete(k_snp);

@@ -42,7 +42,7 @@ class tb_home_agent;
   int lock[line_addr_t];  // home_tag of the transaction that holds the line
   tb_home_go_t goes[$];
   logic [HOME_TAG_W-1:0] next_tag;
-  int max_active = 64;
+  int max_active = 240;  // never reached, so every request starts when its line is free
 
   int bridge_requests_of[line_addr_t];  // proxy requests and writebacks from the bridge, by line
   longint reads_done;
@@ -88,7 +88,12 @@ class tb_home_agent;
     socket_t home;
     if (!tb_decode(req.addr, home) || int'(home) != socket)
       tb_error($sformatf("home %0d: request for line %h homed elsewhere", socket, req.addr));
-    if (from_bridge) bridge_requests_of[req.addr]++;
+    if (from_bridge) begin
+      bridge_requests_of[req.addr]++;
+
+      // Taken into the queue at once, so the credit returns within B.
+      fabric.return_egress_credit(req.op == FREQ_WB);
+    end
     entry.req = req;
     entry.from_bridge = from_bridge;
     entry.arrived = tb_cfg::now;
@@ -118,7 +123,6 @@ class tb_home_agent;
     lock[entry.req.addr] = tag;
     tb_trace(entry.req.addr, $sformatf("home %0d starts %s from node %0d txn %h as tag %0d", socket, entry.req.op.name(),
                                        entry.req.src, entry.req.txn, tag));
-    if (fresh.from_bridge) fabric.return_egress_credit(entry.req.op == FREQ_WB);
     if (entry.req.op == FREQ_WB) begin
       fresh.phase = HOME_WB;
       go.rsp = '0;
@@ -295,14 +299,14 @@ class tb_home_agent;
 
   function void watchdog();
     foreach (ctx[tag])
-      if (tb_cfg::now - ctx[tag].started > tb_cfg::request_bound) begin
+      if (tb_cfg::now - ctx[tag].started > tb_cfg::drain_limit) begin
         tb_fabric::dump_line(ctx[tag].req.addr);
         $fatal(1, "[%0d] home %0d: %s of line %h from node %0d (tag %0d) stuck in phase %s since %0d",
                tb_cfg::now, socket, ctx[tag].req.op.name(), ctx[tag].req.addr, ctx[tag].req.src, tag,
                ctx[tag].phase.name(), ctx[tag].started);
       end
     foreach (waiting[k])
-      if (tb_cfg::now - waiting[k].arrived > tb_cfg::request_bound)
+      if (tb_cfg::now - waiting[k].arrived > tb_cfg::drain_limit)
         $fatal(1, "[%0d] home %0d: %s of line %h from node %0d waiting since %0d", tb_cfg::now, socket,
                waiting[k].req.op.name(), waiting[k].req.addr, waiting[k].req.src, waiting[k].arrived);
   endfunction

@@ -184,16 +184,76 @@ module tb_sys;
   end
 
   // LOST LINK
-  // A fall of phy_link_up outside reset is a fatal link error, so from that
-  // cycle the reference model applies the lost-link rule to the two sockets.
+  // A fall of phy_link_up outside reset is a fatal link error, and so is a
+  // transmitter that stops while its link is up, active and not isolated,
+  // which only the replay limit does. From that cycle the reference model
+  // applies the lost-link rule to the two sockets, and the fatal end must
+  // raise its interrupt within a few cycles.
+  localparam int StopSettle = 8;  // cycles of PM_ACTIVE before a missing flit counts
+  localparam int IrqDelay = 4;
+
   bit link_was_up[SOCKETS] = '{default: 0};
+  bit link_lost[SOCKETS] = '{default: 0};
+  int must_send[SOCKETS] = '{default: 0};
+  int irq_due[SOCKETS] = '{default: 0};
 
   always @(posedge clk)
     for (int s = 0; s < SOCKETS; s++) begin
-      if (!rst_n || bridge_reset[s]) link_was_up[s] <= 0;
-      else if (link_up[s] === 1'b1 && !isolated[s]) link_was_up[s] <= 1;
-      else if (link_was_up[s] && ref_model != null) ref_model.lose_link(s, 1 - s);
+      if (irq_due[s] > 0) begin
+        if (irq[s] === 1'b1) irq_due[s] = 0;
+        else if (--irq_due[s] == 0) tb_error($sformatf("socket %0d: transmitter stopped with no interrupt", s));
+      end
+      if (!rst_n || bridge_reset[s]) begin
+        link_was_up[s] <= 0;
+        link_lost[s] = 0;
+        must_send[s] = 0;
+        irq_due[s] = 0;
+      end else if (link_up[s] === 1'b1 && !isolated[s]) begin
+        link_was_up[s] <= 1;
+        must_send[s] = link_was_up[s] && pm_req[s] == PM_ACTIVE && pm_ack[s] === 1'b1 ? must_send[s] + 1 : 0;
+        if (must_send[s] > StopSettle && tx_valid[s] !== 1'b1 && !link_lost[s]) begin
+          link_lost[s] = 1;
+          irq_due[s] = IrqDelay;
+          tb_link_fatal(s, 1 - s, "its transmitter stopped with the link up and active");
+          if (ref_model != null) ref_model.lose_link(s, 1 - s);
+        end
+      end else if (link_was_up[s] && !link_lost[s]) begin
+        link_lost[s] = 1;
+        tb_link_fatal(s, 1 - s, isolated[s] ? "it is isolated" : "phy_link_up fell");
+        if (ref_model != null) ref_model.lose_link(s, 1 - s);
+      end
     end
+
+  // COMPLETION BOUND MONITORS
+  for (genvar s = 0; s < SOCKETS; s++) begin : g_bound
+    tb_bound_mon #(
+        .SOCKET(s)
+    ) u_bound (
+        .clk(clk),
+        .rst_n(rst_n && !bridge_reset[s]),
+        .req_in_valid(req_in_valid[s]),
+        .req_in(req_in[s]),
+        .rsp_out_valid(rsp_out_valid[s]),
+        .rsp_out(rsp_out[s]),
+        .dat_out_valid(dat_out_valid[s]),
+        .dat_out(dat_out[s]),
+        .snp_out_valid(snp_out_valid[s]),
+        .snp_out(snp_out[s]),
+        .rsp_in_valid(rsp_in_valid[s]),
+        .rsp_in(rsp_in[s]),
+        .rsp_in_credit(rsp_in_credit[s]),
+        .dat_in_valid(dat_in_valid[s]),
+        .dat_in(dat_in[s]),
+        .dat_in_credit(dat_in_credit[s]),
+        .req_out_valid(req_out_valid[s]),
+        .req_out(req_out[s]),
+        .req_out_credit(req_out_credit[s]),
+        .wb_out_credit(wb_out_credit[s]),
+        .snp_out_credit(snp_out_credit[s]),
+        .rsp_out_credit(rsp_out_credit[s]),
+        .dat_out_credit(dat_out_credit[s])
+    );
+  end
 
   // PHY MODELS AND LINK MONITORS
   tb_phy u_phy01 (
@@ -283,6 +343,7 @@ module tb_sys;
       end
     end else if (fabric_run) begin
       tb_cfg::now++;
+      tb_fabric::update_hold();
       for (int s = 0; s < SOCKETS; s++) begin
         if (!bridge_reset[s]) begin
           fabric[s].take_credits(req_in_credit[s], snp_in_credit[s], rsp_in_credit[s], dat_in_credit[s]);

@@ -574,11 +574,8 @@ initial begin
   if ($value$plusargs("backpressure=%d", backpressure))
     for (int s = 0; s < SOCKETS; s++) fabric[s].stall_pm = backpressure;
 
-  // Completion bound Treq of the interface specification, section Completion
-  // bound. Tests whose requesters never share a line use N_R = 1 and N_H = 0.
-  if (tb_phy_cfg::error_ppm != 0) tb_cfg::request_bound = 38764680;
-  else if (tb_phy_cfg::latency > 12) tb_cfg::request_bound = 3728680;
-  if (test_name inside {"eff_fresh", "eff_evicting", "skew_16", "lat_read", "lat_read_active"}) tb_cfg::request_bound = 24964;
+  // completion bound, REPLAY_LIMIT resends per flit in runs with bit errors
+  tb_footprint::start(SOCKETS, tb_phy_cfg::latency, tb_phy_cfg::error_ppm != 0 ? 8 : 0);
   // The bound checkers are switched off only to measure a figure past an
   // RTL assertion, and such a run never passes.
   if ($test$plusargs("rtl_asserts_off")) begin
@@ -586,7 +583,8 @@ initial begin
     $assertoff;
   end
   crc_self_test();
-  $display("test %s seed %0d", test_name, seed);
+  $display("test %s seed %0d, completion bound %0d cycles (%s)", test_name, seed, tb_cfg::request_bound,
+           tb_footprint::text());
   do_reset(1, 10);
   bring_up();
   test_go = 1;
@@ -631,6 +629,7 @@ end
 `SYS_TESTS({"reset_bridge_alone_0", "reset_bridge_alone_0_500009"}, test_reset_bridge_alone(0, test_cycles))
 `SYS_TEST("link_down_drain", test_link_down_drain(test_cycles))
 `SYS_TEST("link_down_send_full", test_link_down_send_full(test_cycles))
+`SYS_TEST("replay_limit_fatal", test_replay_limit_fatal(test_cycles))
 `SYS_TEST("regs", test_regs())
 `SYS_TEST("retention_wake", test_retention_wake())
 `SYS_TEST("split_mix", test_split_mix(test_cycles))

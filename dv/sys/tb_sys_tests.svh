@@ -239,6 +239,8 @@ task automatic finish_test(input int drain_limit);
     $display("socket %0d receive lanes: %0d noise beats, %0d resets with a beat in the first cycle after, %0d with phy_link_up high in it",
              s, noise_beats[s], first_cycle_beats[s], link_up_first_cycle[s]);
   show_error_log();
+  g_bound[0].u_bound.report();
+  g_bound[1].u_bound.report();
   $display("reference model: %0d reads checked, %0d state checks", ref_model.reads_checked, ref_model.state_checks);
   if (ref_model.reads_checked == 0) tb_error("no read was checked");
 
