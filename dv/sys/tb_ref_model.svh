@@ -14,8 +14,9 @@ class tb_ref_model;
   // Interface specification, section Fatal link error and drain. Once the
   // link between sockets a and b is lost, the copies that one holds of lines
   // homed at the other are stale and never checked. A line that the far
-  // socket held is relaxed until its next write by a socket still connected
-  // to its home, and a read of it may return the value in memory.
+  // socket held is relaxed until its next write by an agent of its home
+  // socket, and only a read at the home socket may return the value in
+  // memory meanwhile. A read from another connected socket is checked as usual.
   bit lost[int][int];
   bit relaxed[line_addr_t];
   bit rewritten[line_addr_t];  // written from a connected socket since the first loss
@@ -57,8 +58,8 @@ class tb_ref_model;
     end
     reads_checked++;
     reads_at[who >= 0 ? who / REQUESTERS : -1 - who]++;
-    if (relaxed.exists(line)) begin
-      home = home_of(line);
+    home = home_of(line);
+    if (relaxed.exists(line) && (who >= 0 ? who / REQUESTERS : -1 - who) == home) begin
       if (data === current(line)) return;
       if (homes.exists(home) && data === homes[home].read_memory(line)) begin
         relaxed_reads++;
@@ -69,8 +70,8 @@ class tb_ref_model;
       return;
     end
     if (data !== current(line))
-      tb_error($sformatf("%s: cache %0d line %h read %h, last written %h", what, who, line,
-                         data[63:0], current(line) [63:0]));
+      tb_error($sformatf("%s: cache %0d line %h read %h, last written %h%s", what, who, line, data[63:0],
+                         current(line) [63:0], relaxed.exists(line) ? ", a line relaxed by a lost link read away from its home" : ""));
   endfunction
 
   function void write(line_addr_t line, line_data_t data, int who);
@@ -78,7 +79,7 @@ class tb_ref_model;
       tb_error($sformatf("cache %0d stores line %h without M", who, line));
     if (stale(line, who)) return;
     value[line] = data;
-    if (relaxed.exists(line)) relaxed.delete(line);
+    if (relaxed.exists(line) && who / REQUESTERS == home_of(line)) relaxed.delete(line);
     if (lost.size() != 0) rewritten[line] = 1;
     tb_trace(line, $sformatf("cache %0d writes %h", who, data[63:0]));
   endfunction

@@ -899,6 +899,73 @@ task automatic test_link_down_drain(input int cycles);
   wait_idle(tb_cfg::drain_limit, "traffic after the platform reset");
 endtask
 
+// REPLAY LIMIT WITH THE LINK UP
+// Socket 0 may resend nothing, so the first control flit that the PHY
+// corrupts on its way to socket 1 ends the link at socket 0 while
+// phy_link_up stays high at both ends. Socket 1 learns of it only when its
+// own replays run out. Remote readers only load, so the lost-link rule
+// leaves every written value checkable.
+task automatic test_replay_limit_fatal(input int cycles);
+  logic [31:0] status[SOCKETS];
+  logic [31:0] errors[SOCKETS];
+  longint reads_before[SOCKETS];
+  int waited;
+  split_traffic(300, -1);
+  repeat (cycles) @(posedge clk);
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h040, 32'h1FE);
+  tb_cfg::errors_allowed = 1;
+  tb_cfg::poison_allowed = 1;
+  apb_write(0, 12'h024, 32'h0);
+  u_phy01.corrupt_kind = FLIT_CONTROL;
+  u_phy01.corrupt_left = 1;
+  waited = 0;
+  while (!link_lost[0]) begin
+    @(posedge clk);
+    if (++waited > 20000) $fatal(1, "replay_limit_fatal: socket 0 kept sending after the corrupted flit");
+  end
+  link_quiet[0] = 1;
+  if (!ref_model.lost.exists(0) || !ref_model.lost[0].exists(1))
+    tb_error("replay_limit_fatal: the reference model did not apply the lost-link rule");
+  repeat (cycles / 2) @(posedge clk);
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "drain after the replay limit");
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h010, status[s]);
+    apb_read(s, 12'h040, errors[s]);
+    $display("[%0d] replay_limit_fatal: socket %0d STATUS %h ERR_STATUS %h, transmitter stopped %0d", tb_cfg::now, s,
+             status[s], errors[s], link_lost[s]);
+  end
+  if (status[0][8] !== 1'b1 || status[0][4] !== 1'b1 || errors[0][ERR_REPLAY_LIMIT] !== 1'b1)
+    tb_error("replay_limit_fatal: socket 0 shows no replay-limit error on a link that is still up");
+  if (errors[0][ERR_LINK_DOWN] !== 1'b0) tb_error("replay_limit_fatal: socket 0 logged ERR_LINK_DOWN");
+
+  // local traffic, checked through the lost-link rule
+  tb_cfg::errors_allowed = 0;
+  tb_cfg::poison_allowed = 0;
+  for (int s = 0; s < SOCKETS; s++) reads_before[s] = ref_model.reads_at[s];
+  for (int s = 0; s < SOCKETS; s++) begin
+    line_addr_t pool[$];
+    for (int k = 0; k < 24; k++) pool.push_back(shared_line(s, k));
+    random_traffic(s, 0, REQUESTERS, pool, 100, 300, 30);
+  end
+  wait_idle(tb_cfg::drain_limit, "local traffic after the replay limit");
+  $display("replay_limit_fatal: %0d and %0d reads checked after the error, %0d given the memory value",
+           ref_model.reads_at[0] - reads_before[0], ref_model.reads_at[1] - reads_before[1], ref_model.relaxed_reads);
+  for (int s = 0; s < SOCKETS; s++)
+    if (ref_model.reads_at[s] == reads_before[s])
+      tb_error($sformatf("replay_limit_fatal: no read checked at socket %0d after the error", s));
+
+  // recovery
+  u_phy01.corrupt_left = 0;
+  for (int s = 0; s < SOCKETS; s++) link_quiet[s] = 0;
+  do_reset(1, 20);
+  bring_up();
+  split_traffic(300, -1);
+  repeat (cycles) @(posedge clk);
+  stop_traffic();
+  wait_idle(tb_cfg::drain_limit, "traffic after the platform reset");
+endtask
+
 // LINK DOWN WITH A FULL SEND QUEUE
 // Socket 1 reads lines homed at socket 0 as fast as it can, so the home agent
 // of socket 0 feeds read data toward the link, and socket 0 reads a few lines
