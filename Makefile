@@ -45,7 +45,8 @@ test:
 mutants:
 	python3 dv/mutants/run.py -j $(JOBS)
 
-# SymbiYosys link proofs with their planted faults, and the concurrent checker run.
+# SymbiYosys proofs of the link, the outbound CAM and the fabric port credits,
+# their planted faults, and the link pair checker in Verilator.
 formal:
 	bash dv/formal/run.sh
 
@@ -68,8 +69,9 @@ size:
 soak:
 	python3 dv/soak.py -j $(JOBS) $(SOAK_ARGS)
 
-# Outside CI: Verilator line and branch coverage of rtl/ over every test list,
-# per unit, with its own builds in build/coverage.
+# Verilator line and branch coverage of rtl/ over every test list of both
+# builds, per unit and for the block, and the cover points of rtl/chk, with
+# its own builds in build/coverage.
 coverage:
 	python3 dv/coverage.py -j $(JOBS)
 

@@ -12,22 +12,26 @@ mkdir -p "$BUILD"
 failures=0
 
 # PROOFS
-# name, sby file, task, kind, depth (the depth must match the sby file)
+# name, sby file, task, kind, depth (the depth must match the sby file).
+# doc/formal.rst gives the reason for each depth.
 proofs=(
-    "link_order sfx_link.sby order bmc 16"
-    "link_credit sfx_link.sby credit bmc 18"
+    "link_order sfx_link.sby order bmc 14"
+    "link_credit sfx_link.sby credit bmc 14"
     "link_replay_limit sfx_link.sby limit bmc 21"
-    "link_cover sfx_link.sby cover cover 30"
-    "out_cam sfx_out_track.sby cam4 bmc 12"
+    "link_cover sfx_link.sby cover cover 22"
+    "out_cam sfx_out_track.sby cam4 bmc 10"
+    "fabric_credit sfx_fabric_port.sby credit bmc 12"
 )
 
 # PLANTED FAULTS
 # Deliberate test bugs, applied to a copy of one RTL file under the build
-# folder: name, proof task, file, text, replacement.
+# folder: name, sby file, proof task, file, text, replacement.
 mutants=(
-    "order_skip|order|sfx_link_rx.sv|in_distance == '0;|in_distance <= SEQ_W'(1);"
-    "credit_duplicate|credit|sfx_link_rx.sv|peer_credit_valid <= in_order|peer_credit_valid <= in_good \&\& in_sequenced"
-    "limit_off_by_one|limit|sfx_link_tx_replay.sv|> REPLAY_COUNT_W'(replay_limit);|> REPLAY_COUNT_W'(replay_limit) + 1'b1;"
+    "order_skip|sfx_link.sby|order|sfx_link_rx.sv|in_distance == '0;|in_distance <= SEQ_W'(1);"
+    "credit_duplicate|sfx_link.sby|credit|sfx_link_rx.sv|peer_credit_valid <= in_order|peer_credit_valid <= in_good \&\& in_sequenced"
+    "limit_off_by_one|sfx_link.sby|limit|sfx_link_tx_replay.sv|> REPLAY_COUNT_W'(replay_limit);|> REPLAY_COUNT_W'(replay_limit) + 1'b1;"
+    "cam_no_bypass|sfx_out_track.sby|cam4|sfx_out_alloc.sv|s2_same_line <= s1_valid && s1_same_line;|s2_same_line <= 1'b0;"
+    "drop_keeps_credit|sfx_fabric_port.sby|credit|sfx_fabric_port.sv|.slot_freed(dat_valid && dat_ready),|.slot_freed(dat_valid \&\& dat_ready \&\& !dat_drop),"
 )
 
 status_of() {
@@ -65,7 +69,7 @@ printf '%-28s %-6s %s\n' "link_progress" "KNOWN" \
     "not run: bound above the 128-cycle replay time-out, depth about 20 reachable"
 
 for entry in "${mutants[@]}"; do
-    IFS='|' read -r name task file text replacement <<<"$entry"
+    IFS='|' read -r name sby task file text replacement <<<"$entry"
     dir=$BUILD/mutants/$name
     rm -rf "$dir"
     mkdir -p "$dir"
@@ -76,9 +80,9 @@ for entry in "${mutants[@]}"; do
         failures=$((failures + 1))
         continue
     fi
-    sed "s#^../../rtl/$file\$#$dir/$file#" "$FORMAL/sfx_link.sby" >"$dir/sfx_link.sby"
+    sed "s#^../../rtl/$file\$#$dir/$file#" "$FORMAL/$sby" >"$dir/$sby"
     start=$(date +%s)
-    result=$(run_sby "$dir/sfx_link.sby" "$task" "$dir/run")
+    result=$(run_sby "$dir/$sby" "$task" "$dir/run")
     seconds=$(($(date +%s) - start))
     # A planted fault passes this script only when the proof finds it.
     if [[ $result == FAIL ]]; then

@@ -3,17 +3,23 @@ order
 credit
 limit
 cover
+reach
+reach_fast
 progress
 
 [options]
 order: mode bmc
-order: depth 16
+order: depth 14
 credit: mode bmc
-credit: depth 18
+credit: depth 14
 limit: mode bmc
 limit: depth 21
 cover: mode cover
-cover: depth 30
+cover: depth 22
+reach: mode cover
+reach: depth 20
+reach_fast: mode cover
+reach_fast: depth 18
 progress: mode bmc
 progress: depth 30
 
@@ -25,6 +31,8 @@ order: read_slang -G PROOF=0 -f link.f --top sfx_link_pair_fv
 credit: read_slang -G PROOF=1 -f link.f --top sfx_link_pair_fv
 limit: read_slang -G PROOF=2 -f link.f --top sfx_link_pair_fv
 cover: read_slang -G PROOF=2 -f link.f --top sfx_link_pair_fv
+reach: read_slang -G PROOF=0 -G REACH=1 -f link.f --top sfx_link_pair_fv
+reach_fast: read_slang -G PROOF=0 -G SHORT_TIMEOUT=1 -G REACH=1 -f link.f --top sfx_link_pair_fv
 progress: read_slang -G PROOF=3 -G ALLOW_DROP=0 -f link.f --top sfx_link_pair_fv
 prep -top sfx_link_pair_fv
 memory_map

@@ -4,7 +4,9 @@ module sfx_link_pair_fv
 #(
     parameter int PROOF = 0,  // PROOF_ORDER, PROOF_CREDIT, PROOF_LIMIT or PROOF_PROGRESS
     parameter bit ALLOW_DROP = 1'b1,  // the channel may lose whole flits
-    parameter int PROGRESS_BOUND = 48  // cycles without a delivery while the channel is quiet
+    parameter int PROGRESS_BOUND = 48,  // cycles without a delivery while the channel is quiet
+    parameter bit SHORT_TIMEOUT = PROOF == 2,  // ack time-out of 4 cycles instead of the design's
+    parameter bit REACH = 1'b0  // add the covers that measure the proof depths
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,9 +42,9 @@ module sfx_link_pair_fv
   // once, the others leave both to the solver.
   localparam bit FREE_CONSUMER = PROOF != PROOF_PROGRESS;
 
-  // The limit proof shortens the ack time-out so that several replays of one
-  // flit fit into its depth. The others keep the time-out of the design.
-  localparam int ACK_TIMEOUT = PROOF == PROOF_LIMIT ? 4 : 2 * (2 * PHY_LATENCY_MAX + 8);
+  // A short ack time-out lets several replays of one flit, and the duplicates
+  // they cause, fit into the depth of a proof.
+  localparam int ACK_TIMEOUT = SHORT_TIMEOUT ? 4 : 2 * (2 * PHY_LATENCY_MAX + 8);
 
   typedef logic [NUM_W-1:0] number_t;
   typedef logic [GHOST_W-1:0] ghost_t;
@@ -590,6 +592,16 @@ module sfx_link_pair_fv
       c_limit_hit : cover (limit_hit_a);
       c_recovered : cover (recovered);
       c_quiet_delivery : cover (quiet && deliver[VC_DAT] && delivered[VC_DAT] == number_t'(3));
+    end
+  end
+
+  // Steps at which the proof depths are measured, for the reach tasks only.
+  always @(posedge clk) begin
+    if (rst_n && REACH) begin
+      c_out_of_order : cover (u_rx_b.out_of_order);
+      c_duplicate : cover (u_rx_b.in_good && u_rx_b.in_sequenced &&
+                           u_rx_b.in_distance >= SEQ_W'(REPLAY_DEPTH));
+      c_replay_start : cover (u_tx_a.u_replay.replay_start);
     end
   end
 

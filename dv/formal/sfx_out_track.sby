@@ -1,17 +1,22 @@
 [tasks]
 cam4
 cam8
+reach4
 
 [options]
-mode bmc
-cam4: depth 12
+cam4: mode bmc
+cam4: depth 10
+cam8: mode bmc
 cam8: depth 10
+reach4: mode cover
+reach4: depth 16
 
 [engines]
 smtbmc yices
 
 [script]
 cam4: read_slang -f out_track.f --top sfx_out_track_fv -G ENTRIES=4
+reach4: read_slang -f out_track.f --top sfx_out_track_fv -G ENTRIES=4
 cam8: read_slang -f out_track.f --top sfx_out_track_fv -G ENTRIES=8
 hierarchy -top sfx_out_track_fv
 proc

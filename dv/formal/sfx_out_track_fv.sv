@@ -314,6 +314,9 @@ module sfx_out_track_fv
 
   always @(posedge clk) begin
     if (rst_n) begin
+      c_park : cover (alloc.valid && alloc.park);
+      c_handover : cover (retire.valid && retire.next_valid);
+      c_two_waiters : cover (first_ahead);
       c_order : cover (first_ahead && !parked[first_entry] && parked[second_entry]);
     end
   end
