@@ -58,6 +58,11 @@ def counted(path):
     return len(parts) == 2 and parts[0] == "rtl" and path.endswith(".sv")
 
 
+def checker(path):
+    parts = pathlib.PurePosixPath(path).parts
+    return len(parts) == 3 and parts[:2] == ("rtl", "chk") and path.endswith(".sv")
+
+
 def read_exclusions(path):
     if not path.is_file():
         raise SystemExit(f"coverage: {path} not found")
@@ -84,21 +89,27 @@ def lines_of(span, line):
 
 
 def read_points(path):
-    """Coverage points of counted RTL files, merged over instances."""
+    """Line and branch points of counted RTL files and the checkers' cover
+    points, each merged over instances."""
     points = collections.Counter()
+    covers = collections.Counter()
     for raw in path.read_text().splitlines():
         if not raw.startswith("C '"):
             continue
         keys_text, _, count = raw[3:].rpartition("' ")
         keys = dict(field.split("\x02", 1) for field in keys_text.split("\x01") if field)
+        kind = keys["t"]
+        if kind == "user":
+            if checker(keys["f"]):
+                covers[f"{pathlib.PurePosixPath(keys['f']).stem}.{keys['o']}"] += int(count)
+            continue
         if not counted(keys["f"]):
             continue
-        kind = keys["t"]
         if kind not in ("line", "branch"):
             raise SystemExit(f"coverage: unexpected point type {kind} in {path}")
         key = (keys["f"], int(keys["l"]), keys["n"], kind, keys["o"], keys.get("S", ""))
         points[key] += int(count)
-    return points
+    return points, covers
 
 
 def tally(points, exclusions):
@@ -190,7 +201,7 @@ def main():
         vlt.write_text(VLT)
 
         # BUILD
-        extra = ("--coverage-line", str(vlt))
+        extra = ("--coverage-line", "--coverage-user", str(vlt))
         failed_builds = set()
         with cf.ThreadPoolExecutor(max_workers=max(1, opts.j // 2)) as pool:
             for name, rc, log in pool.map(lambda tb: run_tests.build(tb, extra), benches):
@@ -237,9 +248,12 @@ def main():
                     str(merged)],
                    cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
     print(f"coverage: {len(data_files)} tests merged into {merged.relative_to(ROOT)}")
-    files, stale = tally(read_points(merged), exclusions)
+    points, covers = read_points(merged)
+    files, stale = tally(points, exclusions)
     if not files:
         raise SystemExit("coverage: no RTL coverage point found")
+    if not covers:
+        raise SystemExit("coverage: no cover point of rtl/chk found")
     for name, line in sorted(stale):
         print(f"coverage: exclusion {name}:{line} matches no coverage point")
     low, missing = report(files, LIMIT)
@@ -247,8 +261,16 @@ def main():
         print(f"coverage: unit {unit} has no coverage point")
     for unit in low:
         print(f"coverage: {unit} below {LIMIT:.0f} %")
+
+    # COVER POINTS
+    print(f"{'cover point':56s} {'hits':>10s}")
+    for name in sorted(covers):
+        print(f"{name:56s} {covers[name]:10d}")
+    never = [name for name in sorted(covers) if covers[name] == 0]
+    for name in never:
+        print(f"coverage: cover point {name} never hit")
     print(f"coverage: {time.time() - started:.0f} s")
-    return 1 if failed or low or missing or stale else 0
+    return 1 if failed or low or missing or stale or never else 0
 
 
 if __name__ == "__main__":

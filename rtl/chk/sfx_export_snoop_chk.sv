@@ -294,4 +294,8 @@ module sfx_export_snoop_chk
   c_snoop_before_ready :
   cover property (@(posedge clk) disable iff (!rst_n) !filter_ready && fab_snp_ready);
 
+  // A self-snoop for a remote read finds its line under back-invalidation.
+  c_read_meets_back_invalidation :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_evict_wait != '0);
+
 endmodule

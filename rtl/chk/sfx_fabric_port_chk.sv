@@ -43,8 +43,18 @@ module sfx_fabric_port_chk
     input logic                      it_dat_valid,
     input logic                      it_dat_ready,
     input fab_dat_t                  it_dat_data,
-    input logic                      self_push,  // self-snoop FIFO write
-    input logic                      dat_push    // data FIFO write
+    input logic                      self_push,                      // self-snoop FIFO write
+    input logic                      dat_push,                       // data FIFO write
+
+    // ingress slot frees and the credits each class still owes
+    input logic [REQUESTERS-1:0] request_free,
+    input logic                  xs_rsp_valid,
+    input logic                  xs_rsp_ready,
+    input logic                  dat_drop,
+    input logic [           1:0] request_owed[REQUESTERS],
+    input logic [           4:0] snp_owed,
+    input logic [           4:0] rsp_owed,
+    input logic [           4:0] dat_owed
 );
 
   // Reset edges seen so far. Checker state starts from its initial value
@@ -162,5 +172,90 @@ module sfx_fabric_port_chk
       it_dat_data
   ))
   else $error("data toward the inbound tracker changed before it was taken");
+
+  // INGRESS CREDIT POOLS
+  // Per class, the credits the fabric holds, the pulse on the wire, the
+  // occupied slots and the credits still owed make up the pool. Held credits
+  // and occupied slots are counted from the port's pins and the unit-side
+  // handshakes, as in the formal proof of the fabric port.
+  localparam int COUNT_W = 8;
+  localparam int SLOTS = 16;
+
+  typedef logic [COUNT_W-1:0] count_t;
+
+  count_t held_req[REQUESTERS];
+  count_t queued_req[REQUESTERS];
+  count_t held_snp;
+  count_t queued_snp;
+  count_t held_rsp;
+  count_t queued_rsp;
+  count_t held_dat;
+  count_t queued_dat;
+  logic snp_free;
+  logic rsp_free;
+  logic dat_free;
+
+  assign snp_free = xs_snp_valid && xs_snp_ready && !xs_snp_data.self_snoop;
+  assign rsp_free = (ot_rsp_valid && ot_rsp_ready) || (it_rsp_valid && it_rsp_ready) ||
+      (xs_rsp_valid && xs_rsp_ready);
+  assign dat_free = (ot_dat_valid && ot_dat_ready) || (it_dat_valid && it_dat_ready) || dat_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        held_req[r]   <= '0;
+        queued_req[r] <= '0;
+      end
+      held_snp   <= '0;
+      queued_snp <= '0;
+      held_rsp   <= '0;
+      queued_rsp <= '0;
+      held_dat   <= '0;
+      queued_dat <= '0;
+    end else begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        held_req[r]   <= held_req[r] + count_t'(fab_req_in_credit[r]) - count_t'(request_push[r]);
+        queued_req[r] <= queued_req[r] + count_t'(request_push[r]) - count_t'(request_free[r]);
+      end
+      held_snp   <= held_snp + count_t'(fab_snp_in_credit) - count_t'(foreign_push);
+      queued_snp <= queued_snp + count_t'(foreign_push) - count_t'(snp_free);
+      held_rsp   <= held_rsp + count_t'(fab_rsp_in_credit) - count_t'(rsp_push);
+      queued_rsp <= queued_rsp + count_t'(rsp_push) - count_t'(rsp_free);
+      held_dat   <= held_dat + count_t'(fab_dat_in_credit) - count_t'(dat_push);
+      queued_dat <= queued_dat + count_t'(dat_push) - count_t'(dat_free);
+    end
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_request_pool
+    a_req_pool :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_req[r] + count_t'(fab_req_in_credit[r]) + queued_req[r] + count_t'(request_owed[r]) ==
+        count_t'(REQ_QUEUE_DEPTH))
+    else $error("request credits of requester %0d do not add up to the queue depth", r);
+  end
+
+  a_snp_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_snp + count_t'(fab_snp_in_credit) + queued_snp + count_t'(snp_owed) ==
+      count_t'(XSNP_ENTRIES))
+  else $error("snoop credits do not add up to the snoop entries");
+
+  a_rsp_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_rsp + count_t'(fab_rsp_in_credit) + queued_rsp + count_t'(rsp_owed) == count_t'(SLOTS))
+  else $error("response credits do not add up to the response slots");
+
+  a_dat_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_dat + count_t'(fab_dat_in_credit) + queued_dat + count_t'(dat_owed) == count_t'(SLOTS))
+  else $error("data credits do not add up to the data slots");
+
+  // ONE CLASS OUT OF CREDIT
+  c_starved_other_moves :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (req_credits == '0 && (snp_sent || rsp_sent || dat_sent)) ||
+      (snp_credits == '0 && (req_read_sent || rsp_sent || dat_sent)) ||
+      (rsp_credits == '0 && (req_read_sent || snp_sent || dat_sent)) ||
+      (dat_credits == '0 && (req_read_sent || snp_sent || rsp_sent)));
 
 endmodule

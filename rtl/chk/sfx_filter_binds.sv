@@ -58,5 +58,6 @@ bind sfx_sharer_filter sfx_filter_chk #(
     .check_pin     (check_pin_q),
     .check_set     (pinned_set),
     .check_way     (pinned_way),
-    .check_tag     (pinned_tag)
+    .check_tag     (pinned_tag),
+    .all_pinned    (sel_all_pinned)
 );

@@ -70,7 +70,8 @@ module sfx_filter_chk
     input logic [       PIN_W-1:0] check_pin,
     input logic [SET_W-1:0] check_set,
     input logic [FILTER_WAY_W-1:0] check_way,
-    input logic [LINE_TAG_W-1:0] check_tag
+    input logic [LINE_TAG_W-1:0] check_tag,
+    input logic                  all_pinned    // a lookup found every way of its set pinned
 );
 
   // ---------------------------------------------------------------------------
@@ -253,5 +254,20 @@ module sfx_filter_chk
       end
     end
   end
+
+  // EVICTIONS BESIDE PINS
+  logic set_has_pin;
+
+  always_comb begin
+    set_has_pin = 1'b0;
+    for (int s = 0; s < PIN_SLOTS; s++) begin
+      if (slot_valid[s] && PIN_W'(s) != commit_pin && slot_set[s] == commit_set) set_has_pin = 1'b1;
+    end
+  end
+
+  c_evict_beside_pin :
+  cover property (@(posedge clk) disable iff (!rst_n) commit && reserved && victim_live && set_has_pin);
+  c_every_way_pinned :
+  cover property (@(posedge clk) disable iff (!rst_n) all_pinned);
 
 endmodule

@@ -104,6 +104,32 @@ module sfx_in_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) !two_owners)
   else $error("sfx_in_tracker_chk: two active transactions on one line");
 
+  // waiters per owner, counted by line
+  logic [3:0] list_lengths;  // a list of one, two, three, four or more waiters exists
+
+  always_comb begin
+    list_lengths = '0;
+    for (int i = 0; i < IN_ENTRIES + ACK_ENTRIES; i++) begin
+      logic owner;
+      line_addr_t line;
+      int waiters;
+      owner = i < IN_ENTRIES ? cam_valid[i] && !parked[i] : ack_valid[i-IN_ENTRIES];
+      line = i < IN_ENTRIES ? cam_addr[i] : ack_addr[i-IN_ENTRIES];
+      waiters = 0;
+      for (int p = 0; p < IN_ENTRIES; p++) begin
+        if (owner && cam_valid[p] && parked[p] && cam_addr[p] == line) waiters++;
+      end
+      if (waiters > 0) list_lengths[(waiters>4?4 : waiters)-1] = 1'b1;
+    end
+  end
+
+  c_wake_list_one :
+  cover property (@(posedge clk) disable iff (!rst_n) list_lengths[0]);
+  c_wake_list_two :
+  cover property (@(posedge clk) disable iff (!rst_n) list_lengths[1]);
+  c_wake_list_four :
+  cover property (@(posedge clk) disable iff (!rst_n) list_lengths[3]);
+
   // ---------------------------------------------------------------------------
   // DRAIN AFTER A FATAL LINK ERROR
   // ---------------------------------------------------------------------------

@@ -1,21 +1,23 @@
 // Binds the link checkers into the link modules.
 bind sfx_link sfx_link_chk u_link_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .enable      (enable),
-    .fatal       (fatal),
-    .phy_tx_valid(phy_tx_valid),
-    .phy_pm_req  (phy_pm_req),
-    .phy_pm_ack  (phy_pm_ack),
-    .pm_fsm      (pm_fsm),
-    .pm_entry    (pm_entry),
-    .pm_tx_on    (pm_tx_on),
-    .pm_seq_stop (pm_seq_stop),
-    .seq_sent    (seq_sent),
-    .pm_flit_send(pm_flit_send),
-    .pm_flit_sent(pm_flit_sent),
-    .pm_flit_ctl (pm_flit_ctl),
-    .replay_empty(!u_tx.replay_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (enable),
+    .fatal         (fatal),
+    .phy_tx_valid  (phy_tx_valid),
+    .phy_pm_req    (phy_pm_req),
+    .phy_pm_ack    (phy_pm_ack),
+    .pm_fsm        (pm_fsm),
+    .pm_entry      (pm_entry),
+    .pm_tx_on      (pm_tx_on),
+    .pm_seq_stop   (pm_seq_stop),
+    .seq_sent      (seq_sent),
+    .pm_flit_send  (pm_flit_send),
+    .pm_flit_sent  (pm_flit_sent),
+    .pm_flit_ctl   (pm_flit_ctl),
+    .replay_empty  (!u_tx.replay_busy),
+    .replay_start  (u_tx.u_replay.replay_start),
+    .replay_pending(u_rx.replay_pending)
 );
 
 bind sfx_link_tx sfx_link_tx_chk u_tx_chk (
@@ -129,7 +131,9 @@ bind sfx_link_switch sfx_link_switch_chk #(
     .rx_rsp_valid   (rx_rsp_valid),
     .rsp_unit       (rsp_unit),
     .rx_dat_valid   (rx_dat_valid),
-    .dat_unit       (dat_unit)
+    .dat_unit       (dat_unit),
+    .rx_req_valid   (rx_req_valid),
+    .rx_req         (rx_req)
 );
 
 bind sfx_link_rxq_rows sfx_link_rxq_rows_chk #(

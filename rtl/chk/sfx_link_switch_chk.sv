@@ -32,10 +32,12 @@ module sfx_link_switch_chk
     input logic      [LINKS-1:0] tx_dat_ready,
     input link_dat_t             tx_dat      [LINKS],
 
-    input logic [LINKS-1:0] rx_rsp_valid,
-    input logic [      1:0] rsp_unit    [LINKS],
-    input logic [LINKS-1:0] rx_dat_valid,
-    input logic [      1:0] dat_unit    [LINKS]
+    input logic      [LINKS-1:0] rx_rsp_valid,
+    input logic      [      1:0] rsp_unit    [LINKS],
+    input logic      [LINKS-1:0] rx_dat_valid,
+    input logic      [      1:0] dat_unit    [LINKS],
+    input logic      [LINKS-1:0] rx_req_valid,
+    input link_msg_t             rx_req      [LINKS]
 );
 
   localparam int UNITS = 3;
@@ -98,6 +100,25 @@ module sfx_link_switch_chk
     a_dat_unit_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
         rx_dat_valid[l] |-> dat_unit_valid[dat_unit[l]]);
+  end
+
+  // SAME-LINE REQUESTS FROM TWO SOCKETS
+  if (LINKS > 1) begin : g_same_line
+    logic same_line;
+
+    always_comb begin
+      same_line = 1'b0;
+      for (int a = 0; a < LINKS; a++) begin
+        for (int b = a + 1; b < LINKS; b++) begin
+          if (rx_req_valid[a] && rx_req_valid[b] && rx_req[a].addr == rx_req[b].addr) begin
+            same_line = 1'b1;
+          end
+        end
+      end
+    end
+
+    c_same_line_requests :
+    cover property (@(posedge clk) disable iff (!rst_n) same_line);
   end
 
 endmodule

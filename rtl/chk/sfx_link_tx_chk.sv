@@ -132,4 +132,19 @@ module sfx_link_tx_chk
                        phy_tx_flit.trailer.kind == FLIT_LINK)
       |-> phy_tx_flit.trailer.credit_count == '0);
 
+  // ONE CLASS OUT OF CREDIT
+  logic starved_other_moves;
+
+  always_comb begin
+    starved_other_moves = 1'b0;
+    for (int v = 0; v < VCS; v++) begin
+      for (int w = 0; w < VCS; w++) begin
+        if (v != w && credit[v] == '0 && credit_used[w] != '0) starved_other_moves = 1'b1;
+      end
+    end
+  end
+
+  c_starved_other_moves :
+  cover property (@(posedge clk) disable iff (!rst_n) starved_other_moves);
+
 endmodule

@@ -34,7 +34,9 @@ module sfx_out_tracker_chk
     input logic                     link_rsp_in_ready,
     input logic                     link_dat_in_ready,
     input logic                     wb_fifo_push,
-    input logic        [       1:0] wb_fifo_count
+    input logic        [       1:0] wb_fifo_count,
+    input logic                     search_valid,
+    input line_addr_t               search_addr
 );
 
   // Reset edges seen so far. Checker state starts from its initial value
@@ -55,6 +57,7 @@ module sfx_out_tracker_chk
   logic cam_unique;
   logic changes_ok;
   logic lists_ok;
+  logic [3:0] list_lengths;  // a list of one, two, three, four or more waiters exists
   logic [ENTRIES-1:0] active;
   logic [ENTRIES-1:0] parked;
   int free_entries;
@@ -83,6 +86,7 @@ module sfx_out_tracker_chk
   always_comb begin
     int reached[ENTRIES];
     lists_ok = 1'b1;
+    list_lengths = '0;
     for (int e = 0; e < ENTRIES; e++) reached[e] = 0;
     for (int o = 0; o < ENTRIES; o++) begin
       if (active[o] && ctrl_q[o].next_valid) begin
@@ -97,6 +101,7 @@ module sfx_out_tracker_chk
           if (!parked[current] || info_q[current].addr != info_q[o].addr) lists_ok = 1'b0;
         end
         if (steps >= ENTRIES || current != int'(ctrl_q[o].tail)) lists_ok = 1'b0;
+        list_lengths[(steps>4?4 : steps)-1] = 1'b1;
       end
     end
     for (int e = 0; e < ENTRIES; e++) begin
@@ -233,6 +238,41 @@ module sfx_out_tracker_chk
   assert property (@(posedge clk) !rst_n && reset_edges != 0 |-> !fab_rsp_out_valid && !fab_dat_out_valid && !link_req_valid && !link_rsp_valid &&
       !link_dat_valid)
   else $error("tracker output valid during reset");
+
+  // CROSSING SNOOPS
+  logic crosses_read;
+  logic crosses_upgrade;
+  logic crosses_writeback;
+
+  always_comb begin
+    crosses_read = 1'b0;
+    crosses_upgrade = 1'b0;
+    crosses_writeback = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (search_valid && active[e] && info_q[e].addr == search_addr) begin
+        if (ctrl_q[e].state == OS_RD_ISSUE || ctrl_q[e].state == OS_RD_WAIT) begin
+          if (info_q[e].op == FREQ_UPGRADE) crosses_upgrade = 1'b1;
+          else crosses_read = 1'b1;
+        end
+        if (info_q[e].is_wb) crosses_writeback = 1'b1;
+      end
+    end
+  end
+
+  c_snoop_crosses_read :
+  cover property (@(posedge clk) disable iff (!rst_n) crosses_read);
+  c_snoop_crosses_upgrade :
+  cover property (@(posedge clk) disable iff (!rst_n) crosses_upgrade);
+  c_snoop_crosses_writeback :
+  cover property (@(posedge clk) disable iff (!rst_n) crosses_writeback);
+
+  // WAKE LIST LENGTHS
+  c_wake_list_one :
+  cover property (@(posedge clk) disable iff (!rst_n) list_lengths[0]);
+  c_wake_list_two :
+  cover property (@(posedge clk) disable iff (!rst_n) list_lengths[1]);
+  c_wake_list_four :
+  cover property (@(posedge clk) disable iff (!rst_n) list_lengths[3]);
 
   // COVERAGE OF THE BYPASS CASES
   c_park :
