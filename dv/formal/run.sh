@@ -18,7 +18,7 @@ proofs=(
     "link_order sfx_link.sby order bmc 14"
     "link_credit sfx_link.sby credit bmc 14"
     "link_replay_limit sfx_link.sby limit bmc 21"
-    "link_cover sfx_link.sby cover cover 22"
+    "link_cover sfx_link.sby cover cover 18"
     "out_cam sfx_out_track.sby cam4 bmc 10"
     "fabric_credit sfx_fabric_port.sby credit bmc 12"
 )

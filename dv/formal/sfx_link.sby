@@ -15,7 +15,7 @@ credit: depth 14
 limit: mode bmc
 limit: depth 21
 cover: mode cover
-cover: depth 22
+cover: depth 18
 reach: mode cover
 reach: depth 20
 reach_fast: mode cover

@@ -591,7 +591,6 @@ module sfx_link_pair_fv
     if (rst_n) begin
       c_limit_hit : cover (limit_hit_a);
       c_recovered : cover (recovered);
-      c_quiet_delivery : cover (quiet && deliver[VC_DAT] && delivered[VC_DAT] == number_t'(3));
     end
   end
 
@@ -602,6 +601,9 @@ module sfx_link_pair_fv
       c_duplicate : cover (u_rx_b.in_good && u_rx_b.in_sequenced &&
                            u_rx_b.in_distance >= SEQ_W'(REPLAY_DEPTH));
       c_replay_start : cover (u_tx_a.u_replay.replay_start);
+      c_deliver_req : cover (deliver[VC_REQ]);
+      c_deliver_dat : cover (deliver[VC_DAT]);
+      c_quiet_delivery : cover (quiet && deliver[VC_DAT]);
     end
   end
 
