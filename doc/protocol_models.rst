@@ -367,34 +367,36 @@ status 1, because quad-2addr-evict did not finish in 300 s:
        eviction reached
    * - protocol
      - duo-evsnoop
-     - -
-     - -
-     - not reached before the run was stopped
+     - 715073
+     - 44.5
+     - pass, foreign snoop meets an eviction holding data, owed WbCancel behind
+       a local request reached
    * - protocol
      - duo-dr7
-     - -
-     - -
-     - not reached before the run was stopped
+     - 716281
+     - 84.5
+     - pass, DR-7 case, foreign snoop meeting an eviction and owed WbCancel
+       behind a local request reached
    * - protocol
      - quad-3addr-held
-     - -
-     - -
-     - not reached before the run was stopped
+     - 205718
+     - 44.2
+     - pass, every eviction entry held for its owed WbCancel reached
    * - pipeline
      - inbound
-     - -
-     - -
-     - not reached before the run was stopped
+     - 1705
+     - 0.5
+     - pass
    * - pipeline
      - outbound
-     - -
-     - -
-     - not reached before the run was stopped
+     - 1027
+     - 0.3
+     - pass
    * - pipeline
      - inbound, memo as written
-     - -
-     - -
-     - not reached before the run was stopped
+     - 141
+     - 0.0
+     - counterexample reproduced (expected)
    * - protocol
      - quad-3addr-held, owed entry free for any lookup
      - -
