@@ -399,9 +399,9 @@ status 1, because quad-2addr-evict did not finish in 300 s:
      - counterexample reproduced (expected)
    * - protocol
      - quad-3addr-held, owed entry free for any lookup
-     - -
-     - -
-     - not reached before the run was stopped
+     - 174178
+     - 27.4
+     - counterexample reproduced (expected)
 
 The verifier ran at less than half its earlier rate in this run. quad-2addr-evict
 reported 820 thousand states explored at 215 s, its last progress line, and was
