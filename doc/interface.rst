@@ -1082,14 +1082,14 @@ The bound holds under these assumptions:
   its local snoops included and its snoop of the bridge excluded, takes a
   request up as soon as the earlier requests for its line are done, and
   serves the requests for one line in arrival order;
-* fair backpressure: a fabric receiver that holds none of the bridge's
-  credits of a class returns one within ``B`` cycles, and the combined answer
-  to a bridge snoop, a CompAck after Data and writeback data after WbGo reach
-  the bridge's port within ``B`` cycles, cycles without an ingress credit for
-  them not counted;
+* fair backpressure: whenever the bridge holds no egress credit of a class,
+  the fabric returns one within ``B`` cycles, and the combined answer to a
+  bridge snoop, a CompAck after Data and writeback data after WbGo reach the
+  bridge's fabric port within ``B`` cycles, not counting cycles in which the
+  fabric holds no ingress credit to send them;
 * a link leaves standby or sleep within ``P`` cycles of a request for it.
 
-Four terms describe the traffic:
+Five terms describe the traffic:
 
 =========  =================================================================
 term       meaning
@@ -1104,8 +1104,9 @@ term       meaning
 With ``E`` = 0 no lookup finds its set fully pinned and no eviction starts,
 so the pin and eviction terms drop out.
 
-Pool waits are counted in rounds. A context that needs one of ``n`` entries,
-behind at most ``u`` others, waits ``ceil(u / n)`` lifetimes of an entry. The
+Pool waits are counted in rounds. When ``u`` contexts in all compete for
+``n`` entries, each has had its turn within ``ceil(u / n)`` entry lifetimes,
+its own included. The
 terms, in cycles, with ``F`` = 1 for duo and 2 for quad (cycles per flit
 slot), ``c_REQ``, ``c_SNP`` and ``c_RSP`` the link credits and ``IN`` the
 inbound entries of one link (64 duo, 21 quad):

@@ -64,6 +64,7 @@ module tb_bound_mon
   longint excluded_reset;
   longint violations;
   longint answer_longest;
+  longint answers_held;  // owed during a hold or its burst, not checked
   longint egress_longest;
 
   // credits the fabric holds toward the bridge, and the bridge toward the fabric
@@ -154,6 +155,10 @@ module tb_bound_mon
   // Counted in cycles in which the fabric held a credit for the answer.
   function automatic void owe(int key, string what);
     wait_t entry;
+    if (tb_cfg::bound_hold) begin
+      answers_held++;
+      return;
+    end
     entry.age = 0;
     entry.what = what;
     answers[key] = entry;
@@ -167,9 +172,12 @@ module tb_bound_mon
 
   function automatic void age_answers(bit credit);
     int late[$];
+    if (tb_cfg::bound_hold) begin
+      answers_held += answers.size();
+      answers.delete();
+    end
     foreach (answers[k]) begin
-      if (tb_cfg::bound_hold) answers[k].age = 0;
-      else if (credit) answers[k].age++;
+      if (credit) answers[k].age++;
       if (answers[k].age > tb_cfg::fair) late.push_back(k);
     end
     foreach (late[n]) begin
@@ -293,7 +301,7 @@ module tb_bound_mon
              checked, longest, longest_text, tb_cfg::request_bound, tb_footprint::text());
     $display("completion bound, socket %0d: %0d drained at a link error (longest %0d cycles from the error, drain limit %0d), %0d excluded for answers held beyond B, %0d open at a reset, %0d still open",
              SOCKET, drained, drained_longest, tb_cfg::drain_bound, excluded_hold, excluded_reset, requests.size());
-    $display("fair backpressure, socket %0d: longest answer %0d cycles, longest egress credit gap %0d cycles, B = %0d", SOCKET,
-             answer_longest, egress_longest, tb_cfg::fair);
+    $display("fair backpressure, socket %0d: longest answer %0d cycles, longest egress credit gap %0d cycles, B = %0d, %0d answers owed during a hold not checked",
+             SOCKET, answer_longest, egress_longest, tb_cfg::fair, answers_held);
   endfunction
 endmodule

@@ -438,9 +438,25 @@ class tb_fabric;
     return 0;
   endfunction
 
+  function bit queued();
+    if (snp_queue.size() != 0 || rsp_queue.size() != 0 || dat_queue.size() != 0) return 1;
+    for (int a = 0; a < REQUESTERS; a++) if (agent[a].snoops.size() != 0 || agent[a].acks.size() != 0) return 1;
+    return 0;
+  endfunction
+
+  // The answers that a hold kept back reach the bridge as a burst once it
+  // ends, so the hold lasts for the monitor until every queue toward the
+  // bridge has drained.
   static function void update_hold();
-    tb_cfg::bound_hold = 0;
-    foreach (sockets[s]) if (sockets[s].holding()) tb_cfg::bound_hold = 1;
+    bit held;
+    bit busy;
+    held = 0;
+    busy = 0;
+    foreach (sockets[s]) begin
+      if (sockets[s].holding()) held = 1;
+      if (sockets[s].queued()) busy = 1;
+    end
+    tb_cfg::bound_hold = held || (tb_cfg::bound_hold && busy);
     if (tb_cfg::bound_hold) tb_cfg::holds_seen++;
   endfunction
 

@@ -287,6 +287,7 @@ endtask
 
 task automatic test_platform_reset_traffic(input int cycles);
   longint errors[SOCKETS];
+  int stall_saved[SOCKETS];
   begin
     line_addr_t pool[$];
     mix_pool(pool, 24);
@@ -296,8 +297,11 @@ task automatic test_platform_reset_traffic(input int cycles);
   repeat (cycles) @(posedge clk);
 
   // The address map is not programmed yet, so the first request of each
-  // socket, sent as soon as its credit allows, must end with an error.
+  // socket, sent as soon as its credit allows, must end with an error. It is
+  // timed against its credit, so the fabric stalls nothing until it is sent.
   read_at_release = 1;
+  for (int s = 0; s < SOCKETS; s++) stall_saved[s] = fabric[s].stall_pm;
+  for (int s = 0; s < SOCKETS; s++) fabric[s].stall_pm = 0;
   do_reset(1, 20);
   for (int s = 0; s < SOCKETS; s++) begin
     errors[s] = agent(s, 0).error_done;
@@ -309,6 +313,7 @@ task automatic test_platform_reset_traffic(input int cycles);
     if (release_data[s] !== ID_VALUE)
       tb_error($sformatf("socket %0d: ID read across the reset release gave %h", s, release_data[s]));
   run_script("accesses right after the reset");
+  for (int s = 0; s < SOCKETS; s++) fabric[s].stall_pm = stall_saved[s];
   for (int s = 0; s < SOCKETS; s++) begin
     check_first_cycles(s, "the platform reset", 0);
     if (agent(s, 0).error_done != errors[s] + 1)
