@@ -23,7 +23,7 @@ module sfx_power_mgr
     output logic [FILTER_WAYS-1:0] way_retain,
 
     // LINK POWER
-    input logic                   fab_req_valid,         // request at the fabric port
+    input logic                   fab_req_valid,         // request registered at the fabric port
     input line_addr_t             fab_req_addr,
     input logic       [UNITS-1:0] switch_valid,          // message offered to the link switch
     input socket_t                switch_socket[UNITS],  // its destination
@@ -86,33 +86,16 @@ module sfx_power_mgr
   // ---------------------------------------------------------------------------
   // LINK WAKE AND HOLD
   // ---------------------------------------------------------------------------
-  logic fab_req_valid_q;
-  line_addr_t fab_req_addr_q;
   logic decode_hit;
   socket_t decode_home;
   logic [LINKS-1:0] wake_next;
 
-  // The link exit starts at a decode of the fabric request beside the
-  // port's own decode. The request is registered before the address map
-  // compare, which keeps the fabric input ports off the wake flops, so the
-  // wake costs two cycles of overhead.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fab_req_valid_q <= 1'b0;
-    end else begin
-      fab_req_valid_q <= fab_req_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fab_req_valid) begin
-      fab_req_addr_q <= fab_req_addr;
-    end
-  end
-
+  // The link exit starts at a decode of the request that the fabric port has
+  // registered on arrival, beside the port's own queue write, so the fabric
+  // input ports stay off the wake flops.
   sfx_addr_decode u_decode (
       .map (cfg.addr_map),
-      .addr(fab_req_addr_q),
+      .addr(fab_req_addr),
       .hit (decode_hit),
       .home(decode_home)
   );
@@ -128,7 +111,7 @@ module sfx_power_mgr
 
   always_comb begin
     for (int l = 0; l < LINKS; l++) begin
-      wake_next[l] = fab_req_valid_q && decode_hit && decode_home != cfg.socket_id &&
+      wake_next[l] = fab_req_valid && decode_hit && decode_home != cfg.socket_id &&
           link_of(cfg.socket_id, decode_home) == l;
       for (int u = 0; u < UNITS; u++) begin
         if (switch_valid[u] && link_of(cfg.socket_id, switch_socket[u]) == l) begin
