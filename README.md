@@ -49,7 +49,7 @@ The RTL is SystemVerilog for one 600 MHz clock on ASAP7. The specification is `d
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
 | target | what it does |
