@@ -393,3 +393,86 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        seeds
      - pass
 
+   * - RR-21
+     - An eviction entry freed while it still owes a WbCancel for line A is
+       taken by the eviction of another line B, holds B's dirty data and sends
+       no WbReq until the cancel is taken. When every eviction entry is held
+       this way, the proxy read that holds A at the home agent finds no free
+       entry for its own victim, so the home agent never takes the cancel
+       (protocol model ``quad-3addr-held``).
+     - critical
+     - An entry that owes a WbCancel for line A counts as free only for a
+       lookup of A (Sfax-SCB interface specification, Eviction).
+     - ``quad-3addr-held`` and its copy without the rule, which must deadlock
+       (``make model``), ``sys/model_owed_cancel_held``
+     - see the known issues of the README
+   * - RR-22
+     - The completion bound of the specification counted each wait for a
+       shared entry pool as one round and a quad flit slot as one cycle, so it
+       was not a worst case of its own assumptions, and no test checked it.
+     - major
+     - The bound counts pool waits in rounds of entry lifetimes, states its
+       traffic terms, and is checked for every request of both system
+       testbenches against the footprint of each run.
+     - the completion bound monitor in every test of ``dv/sys`` and
+       ``dv/quad``
+     - pass, except the testbench fault of RR-25
+   * - RR-23
+     - The testbench home agent returned the bridge's request credit only
+       when it started a request, could run out of contexts, and let a
+       self-snoop wait behind a foreign snoop without a credit, so the
+       agents broke the fair backpressure that the completion bound assumes.
+       The reference model did not apply the lost-link rule to a replay-limit
+       error with ``phy_link_up`` high, and on quad relaxed a lost line for
+       any reader.
+     - major
+     - The agents return the credit at queueing and take a self-snoop first,
+       fair-backpressure assertions check them, and the reference model
+       applies the lost-link rule as written.
+     - ``sys/replay_limit_fatal``, ``quad/xsnp_three_holders_fall``,
+       ``quad/bi_three_holders_fall``, every system test
+     - pass
+   * - RR-24
+     - A replay-limit error is seen at the far end only through its own
+       acknowledgement time-out. A far end with no unacknowledged flit has no
+       rule that makes it time out, so its requests toward the failed link
+       could wait for good (found by reasoning, no test reaches it).
+     - major
+     - None yet. The fatal link error section of the specification needs a
+       rule for the far end.
+     - none
+     - open
+   * - RR-25
+     - Quad: the testbench fabric kept two combined snoop answers and one
+       writeback data from the bridge longer than the fairness bound, because
+       the agents' answers share one queue per class with home-agent traffic.
+     - minor
+     - Proposed: the agents' answers go ahead of home-agent traffic in the
+       fabric queues toward the bridge. Not applied, because it moves every
+       later message of both benches.
+     - ``quad/random_mix_drop_low``
+     - fail, listed known
+   * - RR-26
+     - Quad: ``a_rx_frame_restart`` of the beat adapter checker fails when
+       ``phy_link_up`` rises at a bridge in isolation while its receive lanes
+       carry noise, which the specification allows.
+     - minor
+     - None yet. The beat adapter or its checker must accept a frame that
+       starts over noise at link-up.
+     - ``quad/reset_bridge_alone_late_0``
+     - fail, listed known
+   * - RR-27
+     - Timing at 600 MHz before placement: the filter response pins of the
+       export snoop engine reached the 80 context flops (-108.2 ps), the
+       inbound tracker's input messages and the filter move grant reached its
+       entry flops and clock requests (-51.6 ps), the fabric request reached
+       the request queues and the power manager's wake (-296.7 ps and -209.7
+       ps in the last full run), and the pin record RAM read enable waited
+       for the move check (-9.0 ps).
+     - major
+     - Each input message, the filter responses and the decoded fabric request
+       are registered before they are used, the inbound ports are picked a
+       cycle ahead, and the record read enable compares pins.
+     - the unit runs of ``doc/synthesis.rst``, ``sys/lat_read_active``,
+       ``sys/pm_wake``, ``sys/eff_*``
+     - see ``doc/synthesis.rst``

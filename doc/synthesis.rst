@@ -225,47 +225,68 @@ Timing of each unit
 
 Each unit was run alone as ``syn/run_synth.sh synth syn/config_<unit>.mk``,
 the script of ``make synth`` with a unit config. Slack is before placement, at
-WC for setup and at BC for hold, data pins only. The unit tops of the
-outbound tracker, the inbound tracker and the export snoop engine did not
-elaborate after the per-condition error ports were added, until their
-wrappers were given the same ports, so the older rows of those units came
-from RTL before that change.
+WC for setup and at BC for hold, data pins only. Most of these runs shared an
+8-core machine with simulation jobs at a load average of 20 to 30, which
+changes the run time but not the figures. The quad link config takes the
+link with the quad build's parameters (4 sockets, two-cycle flit slots, the
+receive hold queue), and the link switch config has three links.
 
-=====================  =======  ==========  ========  =======  =======  =======
-unit                   cells    area (um²)  setup     hold     failing  commit
-                                            WC (ps)   BC (ps)  setup
-=====================  =======  ==========  ========  =======  =======  =======
-``sfx_out_tracker``    109,215  14,500      +160.1    +16.8    0        59f1a0b
-``sfx_sharer_filter``  67,918   62,683      +95.0     +16.0    0        c4dbfbf
-``sfx_in_tracker``     187,052  24,754      -51.6     +5.1     127      8221d73
-``sfx_export_snoop``   152,913  18,919      -108.2    -2.0     1,175    094d115
-``sfx_link_tx``        19,616   not given   +119.5    +10.5    0        59f1a0b
-``sfx_link_rx``        31,264   6,208       +370.0    +7.5     0        59f1a0b
-=====================  =======  ==========  ========  =======  =======  =======
+=======================  =======  ==========  ========  =======  ========  =======
+unit                     cells    area (um²)  setup     hold     failing   commit
+                                              WC (ps)   BC (ps)  setup,
+                                                                 hold
+=======================  =======  ==========  ========  =======  ========  =======
+``sfx_in_tracker``       @IN_CELLS@  @IN_AREA@  @IN_WC@  @IN_BC@  @IN_FAIL@  @IN_COMMIT@
+``sfx_export_snoop``     @EX_CELLS@  @EX_AREA@  @EX_WC@  @EX_BC@  @EX_FAIL@  @EX_COMMIT@
+``sfx_out_tracker``      109,215  14,500      +160.1    +16.8    0, 0      f056210
+``sfx_sharer_filter``    50,092   60,431      +57.0     -1.9     0, 38     62fa61b
+``sfx_fabric_port``      40,224   7,198       +296.5    -12.3    0, 400    5b3ebfe
+``sfx_link_tx``          19,616   3,743       +119.5    +10.5    0, 0      f056210
+``sfx_link_rx``          31,877   6,225       +509.0    +7.5     0, 0      39d4715
+``sfx_power_mgr``        @PM_CELLS@  @PM_AREA@  @PM_WC@  @PM_BC@  @PM_FAIL@  @PM_COMMIT@
+``sfx_cfg``              9,581    1,474       +277.9    +23.7    0, 0      e96c518
+``sfx_link`` (quad)      62,039   12,199      +400.9    -1.9     0, 248    39d4715
+``sfx_link_switch``      7,603    720         +223.5    +38.0    0, 0      6c10a89
+(quad, three links)
+``sfx_phy_beat``         1,508    218         +513.4    +31.6    0, 0      6c10a89
+=======================  =======  ==========  ========  =======  ========  =======
 
-The filter run predates the pin table's record RAM (commit 837504c), which has
-not been timed. Its new paths run from the client pins through the slot
-pointer select into the record RAM read address. The failing groups are
-these:
+These runs replace the failing groups of the earlier ones. The filter
+response of the export snoop engine is registered before it is decoded into
+the contexts, the eviction create and the search (it reached 1,175 context
+flops at -108.2 ps). The inbound tracker registers its input messages and the
+filter move grant before any entry sees them, and picks its remote snoop and
+CompAck table ports a cycle ahead (-51.6 ps into the entry flops and
+``group_req``, -46.4 ps to ``link_rsp_data``). The fabric port registers the
+decoded request before the queue write, and the power manager decodes the
+link wake from that register (-296.7 ps and -209.7 ps in the last full run).
+The pin table's record RAM read enable compares pins instead of the two
+selected records (-9.0 ps from ``xs.move_valid``).
 
-=============  ======  =========  =====================================================================
-unit           worst   endpoints  start and end
-               (ps)
-=============  ======  =========  =====================================================================
-in tracker     -51.6   not given  ``fab_rsp_in_data`` and ``filter.move_ready`` into the entry flops
-                                  and the registered picks
-in tracker     -46.4   not given  remote snoop entries to ``link_rsp_data``
-in tracker     -16.6   not given  ``fab_rsp_in_data`` to ``group_req``
-in tracker     -4.0    not given  CompAck table entries to ``filter.req_entry``
-export snoop   -108.2  1,175      ``filter.rsp_pin`` into the context flops and the lookup count
-=============  ======  =========  =====================================================================
+Every hold failure left runs into the write data pins of a macro, whose hold
+time is 50 ps:
 
-The next steps are to register the filter response before it is decoded into
-the export snoop contexts, and to take the inbound tracker's clock requests
-from input messages through a register, as the outbound tracker now does.
-The export snoop engine's 256 hold endpoints at BC (-2.0 ps) run from the
-registered ``link_dat_in`` straight into the data buffer macros' write data
-pins, which hold repair after placement is expected to fix.
+=================  ======  =========  ===================================================
+unit               worst   endpoints  start and end
+                   (ps)
+=================  ======  =========  ===================================================
+fabric port        -12.3   330        ``fab_dat_in`` into the data FIFO macro
+fabric port        -10.7   70         ``fab_snp_in`` into the self-snoop FIFO macro
+sharer filter      -1.9    38         the registered set and tag into the record RAM
+quad link          -1.9    248        the receiver's payload flops into the hold queue
+=================  ======  =========  ===================================================
+
+A register in front of a macro still leaves a flop-to-macro path of about -2
+ps, so these are left for the hold repair after placement. The fabric port's
+input paths have only the 30 ps minimum input delay in front of the macro.
+
+A few unit outputs stay combinational on purpose, and the full run must show
+that they pass with their real neighbours: the fabric port's egress ready
+outputs, the link switch (the read path crosses it four times), the beat
+adapter's transmit valid (a fall of ``phy_link_up`` stops the transmitter in
+that cycle), the link receiver's forward path (a cycle of the read), and the
+inbound tracker's filter request (a 64-entry select of registered picks,
+because a registered request would halve the filter port's rate).
 
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~

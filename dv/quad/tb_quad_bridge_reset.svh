@@ -257,7 +257,9 @@ task automatic test_reset_bridge_alone(input int cycles);
 
   // The PHYs train again, and the transmitters at both ends must stay off.
   // The running sockets store to their own lines that r may still hold,
-  // which the lost-link rule allows.
+  // which the lost-link rule allows. phy_link_up changes at the falling edge,
+  // as a PHY output would, to avoid a race with the flops that sample it.
+  @(negedge clk);
   for (int l = 0; l < LINKS; l++) begin
     int peer;
     peer = peer_of(r, l);

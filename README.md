@@ -58,10 +58,10 @@ make lint elab test formal mutants
 | `elab` | Yosys reads each build with the hierarchy kept, as the flow does, checks every module for undriven and multiply driven nets, then flattens and fails on a latch, combinational loop, undriven or multiply driven net |
 | `test` | builds every testbench under `dv/` with Verilator (assertions on, random initial state) and runs its `tests.txt` on fixed seeds |
 | `mutants` | applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs the test that must catch it |
-| `formal` | SymbiYosys proofs of the link and the outbound tracker's CAM at four entries (outside CI) |
+| `formal` | SymbiYosys bounded proofs of the link pair (order, credits, replay limit), the outbound tracker's CAM and wake lists at four entries and the fabric port's credit pools, each with a planted fault it must catch, and the link pair's concurrent checker in Verilator |
 | `model` | the rumur protocol and pipeline models (outside CI) |
 | `soak` | the random system tests of `dv/sys/soak.txt` and `dv/quad/soak.txt`, 200 duo and 100 quad runs of at least 50,000 cycles on new seeds, printing the command of each failing run (outside CI) |
-| `coverage` | Verilator line and branch coverage of `rtl/` over every test list, per unit and for the block, failing below 90 % (outside CI, exclusions with reasons in `dv/coverage_exclusions.txt`) |
+| `coverage` | Verilator line and branch coverage of `rtl/` over every test list of both builds, per unit and for the block, failing below 90 % or on a cover point of the bound checkers that no test hits (outside CI, exclusions with reasons in `dv/coverage_exclusions.txt`) |
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
@@ -106,8 +106,9 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | the same read with the link kept active | about 96 cycles (plan) | 96 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
 | protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions, with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7 | no violation or deadlock | pass in 16.0 s, 4.8 s, 5.5 s, 11.5 s, 197.4 s, 225.8 s, 101.1 s, 36.1 s and 148.8 s | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
-| link ordering, credit conservation, replay limit | proven at small size | credit (depth 18) and replay limit (depth 21) pass, each planted fault caught; the order proof (depth 16) ran past its 300 s limit on a loaded machine after the receive queue change, on commit 5ce0d0c | `make formal` |
-| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 12 passes in 129 s, on commit 5ce0d0c | `make formal` |
+| link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 51 s, credit at depth 14 in 39 s, replay limit at depth 21 in 38 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit 606ce0b | `make formal` |
+| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 19 s, planted fault caught, on commit 606ce0b | `make formal` |
+| fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 14 s, planted fault caught, on commit 606ce0b | `make formal` |
 | line and branch coverage of `rtl/`, unit benches and the duo system bench | at least 90 % per unit and for the block | block 98.5 % of lines and 97.7 % of branches, every unit above 95 %, on commit a9e5129 (the RTL before this round of changes); the quad benches were not included | `make coverage` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 499,547 cells, 67,009 flops, 41,693 flop-array bits on commit 663e677 (536,279 cells on 8071941) | `make size` |
