@@ -146,13 +146,13 @@ task automatic reset_bridge_alone(input int r, input int cycles);
   release_read_setup(r, 12'h010);
   noise_burst[r] = 1;
   if (!$value$plusargs("link_up_at_release=%d", up_at_release)) up_at_release = tb_rng::chance(500);
+  @(negedge clk);
   if (up_at_release)
     for (int l = 0; l < LINKS; l++) begin
       peer = peer_of(r, l);
       link_up[r][l] = 1'b1;
       link_up[peer][link_to(peer, r)] = 1'b1;
     end
-  @(negedge clk);
   bridge_reset[r] = 0;
   release_read_access(r);
   $display("[%0d] socket %0d: bridge held in reset alone for %0d cycles, phy_link_up %b at the release", tb_cfg::now, r,
