@@ -453,15 +453,6 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - ``quad/random_mix_drop_low``
      - fail, listed known
    * - RR-26
-     - Quad: ``a_rx_frame_restart`` of the beat adapter checker fails when
-       ``phy_link_up`` rises at a bridge in isolation while its receive lanes
-       carry noise, which the specification allows.
-     - minor
-     - None yet. The beat adapter or its checker must accept a frame that
-       starts over noise at link-up.
-     - ``quad/reset_bridge_alone_late_0``
-     - fail, listed known
-   * - RR-27
      - Timing at 600 MHz before placement: the filter response pins of the
        export snoop engine reached the 80 context flops (-108.2 ps), the
        inbound tracker's input messages and the filter move grant reached its

@@ -231,25 +231,24 @@ changes the run time but not the figures. The quad link config takes the
 link with the quad build's parameters (4 sockets, two-cycle flit slots, the
 receive hold queue), and the link switch config has three links.
 
-=======================  =======  ==========  ========  =======  ========  =======
-unit                     cells    area (um²)  setup     hold     failing   commit
-                                              WC (ps)   BC (ps)  setup,
-                                                                 hold
-=======================  =======  ==========  ========  =======  ========  =======
-``sfx_in_tracker``       @IN_CELLS@  @IN_AREA@  @IN_WC@  @IN_BC@  @IN_FAIL@  @IN_COMMIT@
-``sfx_export_snoop``     @EX_CELLS@  @EX_AREA@  @EX_WC@  @EX_BC@  @EX_FAIL@  @EX_COMMIT@
-``sfx_out_tracker``      109,215  14,500      +160.1    +16.8    0, 0      f056210
-``sfx_sharer_filter``    50,092   60,431      +57.0     -1.9     0, 38     62fa61b
-``sfx_fabric_port``      40,224   7,198       +296.5    -12.3    0, 400    5b3ebfe
-``sfx_link_tx``          19,616   3,743       +119.5    +10.5    0, 0      f056210
-``sfx_link_rx``          31,877   6,225       +509.0    +7.5     0, 0      39d4715
-``sfx_power_mgr``        @PM_CELLS@  @PM_AREA@  @PM_WC@  @PM_BC@  @PM_FAIL@  @PM_COMMIT@
-``sfx_cfg``              9,581    1,474       +277.9    +23.7    0, 0      e96c518
-``sfx_link`` (quad)      62,039   12,199      +400.9    -1.9     0, 248    39d4715
-``sfx_link_switch``      7,603    720         +223.5    +38.0    0, 0      6c10a89
-(quad, three links)
-``sfx_phy_beat``         1,508    218         +513.4    +31.6    0, 0      6c10a89
-=======================  =======  ==========  ========  =======  ========  =======
+============================  =======  ==========  =======  =======  =======  =======
+unit                          cells    area (um²)  setup    hold     failing  commit
+                                                   WC (ps)  BC (ps)  setup,
+                                                                     hold
+============================  =======  ==========  =======  =======  =======  =======
+``sfx_in_tracker``            190,560  25,230      +115.8   +19.5    0, 0     606ce0b
+``sfx_export_snoop``          151,811  18,815      +98.4    -2.0     0, 256   606ce0b
+``sfx_out_tracker``           109,215  14,500      +160.1   +16.8    0, 0     f056210
+``sfx_sharer_filter``         50,092   60,431      +57.0    -1.9     0, 38    62fa61b
+``sfx_fabric_port``           40,224   7,198       +296.5   -12.3    0, 400   5b3ebfe
+``sfx_link_tx``               19,616   3,743       +119.5   +10.5    0, 0     f056210
+``sfx_link_rx``               31,877   6,225       +509.0   +7.5     0, 0     39d4715
+``sfx_power_mgr``             2,355    300         +280.8   +14.4    0, 0     4657bb4
+``sfx_cfg``                   9,581    1,474       +277.9   +23.7    0, 0     e96c518
+``sfx_link``, quad            62,039   12,199      +400.9   -1.9     0, 248   39d4715
+``sfx_link_switch``, 3 links  7,603    720         +223.5   +38.0    0, 0     6c10a89
+``sfx_phy_beat``              1,508    218         +513.4   +31.6    0, 0     6c10a89
+============================  =======  ==========  =======  =======  =======  =======
 
 These runs replace the failing groups of the earlier ones. The filter
 response of the export snoop engine is registered before it is decoded into
@@ -273,6 +272,7 @@ unit               worst   endpoints  start and end
 fabric port        -12.3   330        ``fab_dat_in`` into the data FIFO macro
 fabric port        -10.7   70         ``fab_snp_in`` into the self-snoop FIFO macro
 sharer filter      -1.9    38         the registered set and tag into the record RAM
+export snoop       -2.0    256        the registered link data into the data buffer
 quad link          -1.9    248        the receiver's payload flops into the hold queue
 =================  ======  =========  ===================================================
 
@@ -291,54 +291,35 @@ because a registered request would halve the filter port's rate).
 Full duo synthesis
 ~~~~~~~~~~~~~~~~~~
 
-The latest complete ``make synth`` ran on commit 68c8b08 with
-``NUM_CORES=2`` on a machine shared with simulation jobs. It predates the read
-latency bypasses, the registered export snoop filter request and the later
-fixes, and it used the earlier ``SYNTH_MEMORY_MAX_BITS`` of 16512. It is the
-second full run. The first (1287ff6) lost the 16 filter macros to a double
-driver on the filter's client interfaces, which ``make elab`` did not see
-at the time because it flattened before its checks, and its figures are not
-used.
+The latest complete ``make synth`` ran on commit f056210, with ``NUM_CORES=4``
+on a machine shared with simulation and unit runs at a load average of 10 to
+30 for most of the run. It predates the pipelining of the unit table above
+(the registered filter responses, input messages and fabric request), which
+has not been timed in a full run.
 
 ================================  =====================================================================
-item                              ``make synth``, commit 68c8b08
+item                              ``make synth``, commit f056210
 ================================  =====================================================================
-run time, peak memory             74 min, 2.7 GB
-cells                             662,204
-area                              142,673.5 um², of which 29,675.0 um² sequential
-macros                            16 x fakeram7_2048x39, 16 x fakeregfile_128x64, 5 x fakeregfile_64x64
+run time, peak memory             3 h 1 min, 2.5 GB
+cells                             573,406
+area                              133,909.5 um², of which 23,155.6 um² sequential
+macros                            16 x fakeram7_2048x39, 17 x fakeregfile_128x64, 21 x fakeregfile_64x64
 arrays in flops over 4,096 bits   ``u_in_tracker.u_ack_table.entry_q``, 64 x 85
-setup at WC                       -768.1 ps, 10,514 failing endpoints
-hold at BC                        -1.9 ps, 99 failing endpoints
+setup at WC                       +12.5 ps, no failing endpoint
+hold at BC                        -12.8 ps, 698 failing endpoints
 ================================  =====================================================================
 
-The cell count is 4.4 times the plan's estimate of about 150,000. The hold
-failures run from the link receiver's payload flops straight into the export
-snoop data buffer macro, and hold repair after placement is expected to fix
-them. Every failing setup endpoint starts at a flop except 99 from
-``fab_req_in``. The ten worst are ``u_export_snoop.pointer_q[0][4]`` to
-``addr_in[5]`` (-768.1 ps) and ``addr_in[10]`` (-762.8 ps) of the 16 filter
-macros. The failing groups are these:
+The worst setup path runs from ``fab_req_in`` through the fabric port's
+decode into the request queue slots, which the registered decode of commit
+5b3ebfe now takes off the input ports. Every hold failure runs into the write
+data pins of a macro: ``fab_dat_in`` and ``fab_snp_in`` into the fabric port's
+FIFOs (330 and 70 endpoints, -12.8 ps), the export snoop engine's registered
+link data into its data buffer (256, -1.9 ps) and the filter's registered set
+and tag into the pin record RAM (42, -1.9 ps). Hold repair after placement is
+expected to fix them. One flop of the link's error strobes
+(``u_link.err[144]``) has a constant input and is reported unconstrained.
 
-======  =========  ==========================================  =============================================
-worst   endpoints  path                                        proposed change
-(ps)
-======  =========  ==========================================  =============================================
--768.1  208        export snoop filter port pick               Register the filter request a cycle after the
-                   (``pointer_q``) through the filter arbiter  pick. This is now in the RTL and not yet
-                   into the macro address                      timed. It had failed ``sys/random_writeback``
-                                                               before the filter count fix (Design review,
-                                                               RR-10).
--299.7  9,441      inbound request entries into other          Make the remaining picks a cycle ahead, as the
-                   entries, the CompAck table, the pin table   free-entry pick.
-                   and the power manager
--296.7  99         ``fab_req_in`` into the request queues      Register the decoded request before the queue
-                   (-209.7 ps into the power manager's wake)   write.
--277.4  534        export snoop filter port pick into its own  The registered filter request of the first
-                   contexts and the filter's check registers   row.
--209.1  18         inbound remote snoop entries into the       Register the search request at the inbound
-                   outbound tracker's search                   tracker.
-======  =========  ==========================================  =============================================
+The cell count is 3.8 times the plan's estimate of about 150,000.
 
 Unit layout
 ~~~~~~~~~~~
@@ -438,15 +419,13 @@ snoop is answered 33 cycles before the data and does not add to the read.
 Not yet run
 -----------
 
-- Synthesis, timing and layout of the quad build.
+- Synthesis, timing, size and layout of the quad build. Its own units (the
+  beat adapter, the link switch with three links and the quad link) are timed
+  alone above.
 - Layout of every unit except the CRC tree. ``sfx_out_alloc`` is set up as the
   second unit of ``make pnr`` but has not been run, and the unit tops of
   ``syn/wrap`` have no die size.
-- Unit timing of the units that are not in the timing table.
-- A full duo synthesis of the RTL after 68c8b08. A run started later on an
-  unchanged copy of commit f19cead was stopped by the machine's out-of-memory
-  handling during technology mapping after 1 h 54 min, while many test builds
-  shared the machine, so it gave no figure.
+- A full duo synthesis of the pipelined RTL (after f056210).
 - The gate-level test of the synthesized netlist, and the check that it
   leaves reset with every control output known.
 - The outbound tracker proof at 8 entries (task ``cam8`` of

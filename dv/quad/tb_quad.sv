@@ -140,12 +140,10 @@ module tb_quad;
   // reset, 1 keeps it high through a platform reset, and 2 raises the lower
   // socket's end in the first cycle and the other end only in the cycle in
   // which the first beat from the lower end arrives there. While an end's
-  // phy_link_up is low, its bridge is in reset or isolated, its receive lanes
-  // carry random noise unless +phy_noise=0.
+  // phy_link_up is low or its bridge is in reset, its receive lanes carry
+  // random noise unless +phy_noise=0.
   int link_up_mode = 0;
   int phy_noise = 1;
-  bit isolated[SOCKETS] = '{default: 0};  // from a bridge-only reset to the next platform reset
-  bit noise_burst[SOCKETS] = '{default: 0};  // noise beats on every link of the socket
   bit late_up[SOCKETS][LINKS] = '{default: 0};  // end waits for the first beat to rise
   logic rx_noise_valid[SOCKETS][LINKS];
   logic [LANE_W-1:0] rx_noise_data[SOCKETS][LINKS];
@@ -153,14 +151,14 @@ module tb_quad;
   always @(negedge clk)
     for (int s = 0; s < SOCKETS; s++)
     for (int l = 0; l < LINKS; l++) begin
-      rx_noise_valid[s][l] <= 1'($urandom) | noise_burst[s];
+      rx_noise_valid[s][l] <= 1'($urandom);
       for (int w = 0; w < LANE_W; w += 32) rx_noise_data[s][l][w+:32] <= $urandom;
     end
 
   always_comb begin
     for (int s = 0; s < SOCKETS; s++)
     for (int l = 0; l < LINKS; l++) begin
-      if (phy_noise != 0 && (link_up[s][l] !== 1'b1 || bridge_rst_n[s] !== 1'b1 || isolated[s])) begin
+      if (phy_noise != 0 && (link_up[s][l] !== 1'b1 || bridge_rst_n[s] !== 1'b1)) begin
         rx_valid[s][l] = rx_noise_valid[s][l];
         rx_data[s][l*LANE_W+:LANE_W] = rx_noise_data[s][l];
       end else begin

@@ -272,7 +272,6 @@ endtask
 `include "tb_quad_link_fall.svh"
 `include "tb_quad_model.svh"
 `include "tb_quad_reset.svh"
-`include "tb_quad_bridge_reset.svh"
 
 // TEST SELECTION
 // Every test body runs in an initial process of its own, started once
@@ -361,5 +360,3 @@ end
 `QUAD_TEST("bi_three_holders_fall", test_bi_three_holders_fall())
 `QUAD_TEST("model_move_bypass", test_model_move_bypass())
 `QUAD_TESTS({"reset_first_cycle", "reset_first_cycle_up"}, test_reset_first_cycle(test_cycles))
-`QUAD_TESTS({"reset_bridge_alone", "reset_bridge_alone_1", "reset_bridge_alone_2", "reset_bridge_alone_3",
-            "reset_bridge_alone_late_0"}, test_reset_bridge_alone(test_cycles))

@@ -85,7 +85,7 @@ Built, wired into the duo top level and exercised at the top level:
 
 The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes the 39 tests of its system testbench, described below.
 
-The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples (the sixth, which needs three requesting sockets, runs on the quad bench), random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
+The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset, and another times every request against the completion bound of the specification for the run's traffic, with assertions that the testbench agents keep the fair backpressure that the bound assumes. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples (the sixth, which needs three requesting sockets, runs on the quad bench), random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a fatal link error from the replay limit with `phy_link_up` still high, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
 
 The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six PHY models of 152-bit beats, with the same agents and the one reference model over all four sockets. It has the flows with three remote sharers, two sockets requesting one line in the same cycle, a back-invalidation to three holders racing a read, a writeback crossing a third socket's snoop, one link out of credits, one link asleep while another is busy, two links delivering to one unit in the same cycle, a foreign snoop and a back-invalidation to three holders with one holder's link falling while the others answer late, the move bypass counterexample of the protocol model with three requesting sockets, platform resets with `phy_link_up` raised in the first cycle, kept up through reset or raised as the first beat arrives, random traffic with backpressure, bit errors and resets, and random bursts with long idle gaps in which every link must reach sleep. `dv/quad_idle` brings four bridges up and takes every link into standby and sleep on its own.
 
@@ -94,41 +94,46 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | figure | requirement | result | measured by |
 |---|---|---|---|
 | link slot efficiency, saturating 64-byte reads, duo, before the filter fills | at least 85 % | 100.00 % | `make test`, `sys/eff_fresh` |
-| link slot efficiency, evicting steady state | at least 85 % | 85.72 % | `make test`, `sys/eff_evicting` |
-| link slot efficiency, 24-cycle PHY | at least 85 % | 100.00 % | `make test`, `sys/eff_max_latency` |
+| link slot efficiency, evicting steady state | at least 85 % | 85.71 % | `make test`, `sys/eff_evicting` |
+| link slot efficiency, 24-cycle PHY | at least 85 % | 96.82 % (100.00 % before the inbound tracker's registered inputs) | `make test`, `sys/eff_max_latency` |
 | link pair alone, data with one back-invalidation per line | | 85.7 % | `make test`, `link/eff_bi`, `link/eff_bi_l24` |
 | execution skew, 16 requesters, 100 reads each | at most 0.02 | 0.0090 | `make test`, `sys/skew_16` |
 | execution skew, outbound tracker alone | at most 0.02 | 0.0080 | `make test`, `out_tracker/skew_16` |
 | sleep residency at 10 % bursty load | at least 50 % | 75.37 % | `make test`, `sys/pm_residency` |
-| tracker clock enables at that load | at most 15 % | 1.58 % (larger bridge) | `make test`, `sys/pm_residency` |
-| wake overhead beyond the PHY exit time | at most 8 cycles | 6 cycles, standby and sleep, both sockets | `make test`, `sys/pm_wake` |
-| unloaded cross-socket read, 12-cycle PHY, 40-cycle home agent, link in standby at the start | about 96 cycles (plan) | 127 cycles, filter hit and allocation (31 of them the PHY exit) | `make test`, `sys/lat_read` |
+| tracker clock enables at that load | at most 15 % | 1.66 % (larger bridge) | `make test`, `sys/pm_residency` |
+| wake overhead beyond the PHY exit time | at most 8 cycles | 7 cycles, standby and sleep, both sockets | `make test`, `sys/pm_wake` |
+| unloaded cross-socket read, 12-cycle PHY, 40-cycle home agent, link in standby at the start | about 96 cycles (plan) | 128 cycles, filter hit and allocation (31 of them the PHY exit) | `make test`, `sys/lat_read` |
 | the same read with the link kept active | about 96 cycles (plan) | 96 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
-| protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions, with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7 | no violation or deadlock | pass in 16.0 s, 4.8 s, 5.5 s, 11.5 s, 197.4 s, 225.8 s, 101.1 s, 36.1 s and 148.8 s | `make model` |
+| protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions (four reads), with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7, quad 3 addresses with every eviction entry held for an owed WbCancel | no violation or deadlock | pass in 14.6 s, 8.2 s, 8.7 s, 21.8 s, 41.5 s, 272.2 s, 137.3 s, 44.5 s, 84.5 s and 44.2 s, on a machine at a load of 10 to 25; the owed-cancel configuration without the specification's rule reports the deadlock, as it must | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 51 s, credit at depth 14 in 39 s, replay limit at depth 21 in 38 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit 606ce0b | `make formal` |
 | outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 19 s, planted fault caught, on commit 606ce0b | `make formal` |
 | fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 14 s, planted fault caught, on commit 606ce0b | `make formal` |
-| line and branch coverage of `rtl/`, unit benches and the duo system bench | at least 90 % per unit and for the block | block 98.5 % of lines and 97.7 % of branches, every unit above 95 %, on commit a9e5129 (the RTL before this round of changes); the quad benches were not included | `make coverage` |
+| line and branch coverage of `rtl/` and the cover points of the bound checkers | at least 90 % per unit and for the block, every cover point hit | partial run only: the unit benches and 25 of the duo system tests gave 98.3 % of lines and 97.3 % of branches for the block, every unit above 96 %, with 3 cover points not hit; the quad benches and the other system tests were not run | `make coverage` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 499,547 cells, 67,009 flops, 41,693 flop-array bits on commit 663e677 (536,279 cells on 8071941) | `make size` |
-| full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 74 minutes: 662,204 cells, 142,673.5 um², 16 filter macros and 21 register files; WC setup -768.1 ps (10,514 failing endpoints), BC hold -1.9 ps (99), on commit 68c8b08 | `make synth` |
-| unit timing before placement, 600 MHz, WC setup | no negative slack | link transmitter +119.5 ps, link receiver +370.0 ps, outbound tracker +160.1 ps, sharer filter +95.0 ps (before the pin record RAM), inbound tracker -51.6 ps, export snoop engine -108.2 ps (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
-| quad build, four bridges, system tests | every test passes | 39 of 39, with `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
-| random soak, new seeds, 50,000 cycles and more per run | every run passes | a partial run on commit 663e677 was stopped after about 25 minutes to free the machine, so it gives no pass count. It printed 7 failing duo runs and 11 failing quad runs: one duo receive fault (Design review, RR-18), 3 quad runs of a link power fault (RR-20, fixed since), and 14 runs of the RAM row check at the first clock edge (RR-19). Each failing seed is a listed test | `make soak` |
-| deliberate test bugs (30 in the table) | every one caught, at most two waived | 29 caught, 1 waived | `make mutants` |
+| full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 3 h 1 min on a shared machine: 573,406 cells, 133,909.5 um², WC setup +12.5 ps with no failing endpoint, BC hold -12.8 ps (698 endpoints, all into macro data pins), on commit f056210, before the pipelining of this round | `make synth` |
+| unit timing before placement, 600 MHz, WC setup | no negative slack | every unit passes: inbound tracker +115.8 ps, export snoop engine +98.4 ps, outbound tracker +160.1 ps, sharer filter +57.0 ps, fabric port +296.5 ps, link transmitter +119.5 ps, link receiver +509.0 ps, power manager +280.8 ps, configuration block +277.9 ps, quad link +400.9 ps, link switch with three links +223.5 ps, beat adapter +513.4 ps; hold at BC fails only into macro data pins (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
+| completion bound, every request of every system test | within the specification's bound for the run's traffic | no request past its bound; the longest seen is 11,340 cycles (an upgrade in `sys/snoop_cross_upgrade`, bound 230,584) on commit 4657bb4; a random quad run's bound is about 196 million cycles, so the 200,000-cycle hang watchdog still ends a hung random test first | `make test`, every test of `dv/sys` and `dv/quad` |
+@QUADROW@
+| random soak, new seeds, 50,000 cycles and more per run | every run passes | partial: 19 of the 300 runs of a soak on commit f056210 finished before it was stopped after 43 minutes on 3 jobs of a loaded machine (14 duo, 5 quad); 18 passed and one failed on a testbench fault of `sys/platform_reset_traffic` that is fixed and listed | `make soak` |
+| deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42, drawn this round) that need a stronger test, on commit a8fd487 | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
 ## Known issues
 
-- Quad: the build has had no bridge-only reset test, no synthesis, and no efficiency, latency or power measurement. The power manager's per-link hold count has no bound assertion, so an accounting slip would show only as a link that never sleeps.
-- The full duo synthesis (`make synth`, commit 68c8b08) misses 600 MHz: -768.1 ps at WC before placement, 10,514 failing endpoints, 662,204 cells against the plan's estimate of about 150,000. No full run has timed the RTL since. A run on an unchanged copy of f19cead was stopped by the machine's out-of-memory handling during technology mapping after 1 h 54 min, while many test builds shared the machine. The unit runs (`doc/synthesis.rst`, Timing of each unit) still fail in the inbound tracker (-51.6 ps, input ports into the entry flops and the remote snoop entries to `link_rsp_data`) and the export snoop engine (-108.2 ps, `filter.rsp_pin` into the contexts). The sharer filter's pin record RAM has not been timed. Hold before placement fails by up to 2.0 ps from the registered link data into the data buffer macro pins, which hold repair after placement is expected to fix.
-- Size: 499,547 generic cells (`make size`, commit 663e677), 3.3 times the plan's estimate. The inbound request entries and the export snoop contexts are still in flops, and the inbound request entry file `rtl/sfx_in_req_entries.sv` has grown to about 890 lines and should be split.
-- The unloaded cross-socket read with the link starting in standby takes 127 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget.
-- The reference model treats a link lost only through a fall of `phy_link_up`. A fatal error from the replay limit alone is not applied to the model, and the quad reference model relaxes a lost line for any connected reader, which is looser than the specification's word local.
+- Quad: A quad bridge-only reset test with noise on the receive lanes of the isolated bridge was written, but with its changes to the quad testbench, `quad/xsnp_three_holders_fall`, `quad/bi_three_holders_fall`, `quad/random_reset` and four other quad tests wrote data to memory after a lost link that matched neither the last written value nor memory, on the RTL before this round as well as after it. The cause was not found, so that test and those changes are not in this tree, and the quad build still has no bridge-only reset test. The build has had no synthesis and no `make size`, and no efficiency, latency or power measurement. The power manager's per-link hold count has no bound assertion, so an accounting slip would show only as a link that never sleeps.
+- The full duo synthesis (`make synth`) meets 600 MHz at WC before placement on commit f056210 (+12.5 ps), but the pipelined RTL of this round has not been through a full run, only through the unit runs. Hold at BC fails by up to 12.8 ps on 698 endpoints, every one into the write data pin of a macro (the fabric port's FIFOs from `fab_dat_in` and `fab_snp_in`, the export snoop data buffer, the pin record RAM), which is left to hold repair after placement. Two unit flops of constant error code bits (`u_link.err[144]`, the inbound tracker's `err[149]`) are reported unconstrained.
+- Size: 573,406 cells after technology mapping (`make synth`, f056210), 3.8 times the plan's estimate of about 150,000, and 499,547 generic cells in the last `make size` (663e677). The payloads of the inbound request entries, the export snoop contexts and eviction entries and the pin table's slots are still in flops. Each field is read by several ports or written by two sources in one cycle, and 64-row RAMs below 4,096 bits stay in flops in the RAM wrapper, so a move needs wide merged RAMs per reading port, which has not been done.
+- The unloaded cross-socket read with the link starting in standby takes 128 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget. The link slot efficiency at a 24-cycle PHY fell from 100.00 % to 96.82 % with the inbound tracker's registered inputs, because the CompAck table's entries live a few cycles longer.
+- The eviction entry that owes a WbCancel (Design review, RR-21): the specification now allows such an entry only to a lookup of its own line, and the protocol model with that rule passes, but the RTL still gives the entry to a lookup of any line, so every eviction entry can end up held and a proxy read can deadlock. `sys/model_owed_cancel_held` (known) shows the RTL taking such an entry for another line.
+- A replay-limit error is seen at the far end only through its own acknowledgement time-out, and a far end with no unacknowledged flit has no rule that makes it time out, so its requests toward the failed link could wait for good (Design review, RR-24). Found by reasoning; no test reaches it.
+- The completion bound of the specification under fair backpressure alone is 16.9 million cycles on duo and 464 million on quad at full load, because pool waits nest. It is checked for every request of the system tests against the traffic of each run, but for the random tests it lies far above what they reach, and the 200,000-cycle hang watchdog ends a hung random test first. The derivation is by hand and has no proof or model behind it.
+- `quad/random_mix_drop_low` (known): the testbench fabric kept two combined snoop answers and one writeback data from the bridge longer than the fairness bound B, because the agents' answers share one queue per class with home-agent traffic (Design review, RR-25). The fix moves every later message of both benches and is not applied.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
-- `make formal` fails: the link order proof (depth 16) ran past its 300 s limit on a loaded machine after the receive queue change (commit 5ce0d0c), where it had passed before. It has not been run again on a quiet machine. Formal proofs are bounded, progress of the link is not proven, and the inbound tracker and the filter's pinned-victim rule have no proofs. The outbound CAM proof at four entries took 129 s to 184 s on a loaded machine against the 300 s limit of `dv/formal/run.sh`. Formal proofs and coverage are not yet part of CI, and the test plan's cover points are not yet written.
-- Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), and `quad-2addr` leaves out RdShared to fit the five-minute limit. The DR-7 configuration reaches its case only without RdShared. `quad-2addr-wb` took 226 s of the 300 s limit on a loaded machine. Found by reasoning and not checked: an eviction entry that holds its dirty data while it waits for an owed WbCancel, whose cancel waits at the home agent behind a proxy read whose self-snoop needs a free eviction entry, could deadlock if every eviction entry is held in this way.
-- The completion bound of the specification (3.5 million cycles in the default duo configuration) is a bound in name only, so the system testbenches also use a 200,000-cycle hang watchdog of their own.
-- Mutant m33 is waived with its reason in `dv/mutants/waivers.tsv`. Rows m01, m06, m12, m22 (waived before), m27 and m28 left the table because their lines are gone, and m33 to m38 were drawn in their place. m25, m32 and m38 follow lines that were rewritten with the same operator at the same place. m31 needs the system testbench (`sys/regs`), so it adds a system build to the mutant run.
+- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven.
+- `make coverage` is outside CI and has not run in full: a partial run left three cover points of the bound checkers never hit (a committed responder backing out of power entry, a replay starting during power entry, and the quad same-line requests from two sockets in one cycle, whose quad tests were not in that run).
+- Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), `quad-2addr` leaves out RdShared, and `quad-2addr-evict` stops after four reads, each to fit the five-minute limit. `quad-3addr-held` has one eviction entry and RdOwn only, and the fabric's writeback credits are not modelled. `quad-2addr-wb` took 272 s of the 300 s limit on a loaded machine.
+- The random soak (`make soak`) has not run at its full size: 19 of 300 runs finished on commit f056210, none on the RTL of this round.
+- Mutants: rows m17, m29, m31 and m35 left the table because the timing work removed their lines, and m39 to m42 were drawn in their place. m41 and m42 survive their tests and are listed with their reasons in `dv/mutants/survivors.tsv`; m33 stays waived in `dv/mutants/waivers.tsv`. m42 needs a system test with a link fall, which adds a system build to the mutant run.
