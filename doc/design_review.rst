@@ -443,14 +443,15 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - none
      - open
    * - RR-25
-     - Quad: the testbench fabric kept two combined snoop answers and one
-       writeback data from the bridge longer than the fairness bound, because
-       the agents' answers share one queue per class with home-agent traffic.
+     - Quad: the testbench fabric kept combined snoop answers and writeback
+       data from the bridge longer than the fairness bound, because the
+       agents' answers share one queue per class with home-agent traffic.
      - minor
      - Proposed: the agents' answers go ahead of home-agent traffic in the
        fabric queues toward the bridge. Not applied, because it moves every
        later message of both benches.
-     - ``quad/random_mix_drop_low``
+     - ``quad/random_mix_600023``, ``quad/random_mix_drop_low`` (passes on
+       the pipelined RTL)
      - fail, listed known
    * - RR-26
      - Timing at 600 MHz before placement: the filter response pins of the

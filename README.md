@@ -65,7 +65,7 @@ make lint elab test formal mutants
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
-A full `.ci/run` (lint and elab on both builds, test and mutants, 275 tests passing with 1 listed known) took 35 minutes on an 8-core machine that other jobs shared for part of the run.
+A clean-clone `.ci/run` of commit 4657bb4 ran lint, elab and test in 46 minutes on an 8-core machine shared with synthesis runs. Its test step failed only on quad tests of a testbench change that is not in this tree; the quad list was then run again on the tree as it is (38 passed, 1 listed known), `make formal` in about 9 minutes and `make mutants` separately. The duo system tests passed in that run, with `sys/model_owed_cancel_held` and `out_tracker/skew_16_quantum_64` listed known.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
@@ -115,7 +115,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 3 h 1 min on a shared machine: 573,406 cells, 133,909.5 um², WC setup +12.5 ps with no failing endpoint, BC hold -12.8 ps (698 endpoints, all into macro data pins), on commit f056210, before the pipelining of this round | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | every unit passes: inbound tracker +115.8 ps, export snoop engine +98.4 ps, outbound tracker +160.1 ps, sharer filter +57.0 ps, fabric port +296.5 ps, link transmitter +119.5 ps, link receiver +509.0 ps, power manager +280.8 ps, configuration block +277.9 ps, quad link +400.9 ps, link switch with three links +223.5 ps, beat adapter +513.4 ps; hold at BC fails only into macro data pins (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
 | completion bound, every request of every system test | within the specification's bound for the run's traffic | no request past its bound; the longest seen is 11,340 cycles (an upgrade in `sys/snoop_cross_upgrade`, bound 230,584) on commit 4657bb4; a random quad run's bound is about 196 million cycles, so the 200,000-cycle hang watchdog still ends a hung random test first | `make test`, every test of `dv/sys` and `dv/quad` |
-@QUADROW@
+| quad build, four bridges, system tests | every test passes | 38 of 39, with 1 listed known (`quad/random_mix_600023`, a testbench fault, RR-25), and `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
 | random soak, new seeds, 50,000 cycles and more per run | every run passes | partial: 19 of the 300 runs of a soak on commit f056210 finished before it was stopped after 43 minutes on 3 jobs of a loaded machine (14 duo, 5 quad); 18 passed and one failed on a testbench fault of `sys/platform_reset_traffic` that is fixed and listed | `make soak` |
 | deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42, drawn this round) that need a stronger test, on commit a8fd487 | `make mutants` |
 
@@ -130,7 +130,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - The eviction entry that owes a WbCancel (Design review, RR-21): the specification now allows such an entry only to a lookup of its own line, and the protocol model with that rule passes, but the RTL still gives the entry to a lookup of any line, so every eviction entry can end up held and a proxy read can deadlock. `sys/model_owed_cancel_held` (known) shows the RTL taking such an entry for another line.
 - A replay-limit error is seen at the far end only through its own acknowledgement time-out, and a far end with no unacknowledged flit has no rule that makes it time out, so its requests toward the failed link could wait for good (Design review, RR-24). Found by reasoning; no test reaches it.
 - The completion bound of the specification under fair backpressure alone is 16.9 million cycles on duo and 464 million on quad at full load, because pool waits nest. It is checked for every request of the system tests against the traffic of each run, but for the random tests it lies far above what they reach, and the 200,000-cycle hang watchdog ends a hung random test first. The derivation is by hand and has no proof or model behind it.
-- `quad/random_mix_drop_low` (known): the testbench fabric kept two combined snoop answers and one writeback data from the bridge longer than the fairness bound B, because the agents' answers share one queue per class with home-agent traffic (Design review, RR-25). The fix moves every later message of both benches and is not applied.
+- `quad/random_mix_600023` (known): the testbench fabric kept the writeback data of one agent from the bridge longer than the fairness bound B, because the agents' answers share one queue per class with home-agent traffic (Design review, RR-25). `quad/random_mix_drop_low` failed the same way on the RTL before this round and passes on this one. The fix moves every later message of both benches and is not applied.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.06 to 0.08. The register default is 1.
 - Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven.
 - `make coverage` is outside CI and has not run in full: a partial run left three cover points of the bound checkers never hit (a committed responder backing out of power entry, a replay starting during power entry, and the quad same-line requests from two sockets in one cycle, whose quad tests were not in that run).
