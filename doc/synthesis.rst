@@ -178,26 +178,26 @@ run was not recorded, the commit that added the figure is given instead.
 Size of each unit
 ~~~~~~~~~~~~~~~~~
 
-The latest ``make size`` ran on commit 663e677. The earlier figures are those
-of commit 8071941. The duo total is 3.3 times the plan's estimate of about
-150,000 cells.
+The latest ``make size`` ran on commit fdae457. The earlier figures are those
+of commit 663e677, before the pipeline registers of the unit timing work. The
+duo total is 3.4 times the plan's estimate of about 150,000 cells.
 
-==========================  =======  ======  ==========  =======  ================
-unit                        cells    flops   array bits  commit   cells on 8071941
-==========================  =======  ======  ==========  =======  ================
-``sfx_in_tracker``          167,040  19,157  17,812      663e677  159,759
-``sfx_export_snoop``        121,769  13,891  4,879       663e677  118,194
-``sfx_out_tracker``         91,049   11,550  4,460       663e677  88,378
-``sfx_sharer_filter``       57,280   5,378   2,884       663e677  73,726
-``sfx_link`` (one link)     32,339   8,211   5,804       663e677  47,041
-``sfx_fabric_port``         17,827   6,627   5,280       663e677  36,938
-``sfx_cfg``                 8,134    2,050   568         663e677  8,134
-``sfx_power_mgr``           3,633    135     0           663e677  3,633
-``sfx_link_switch``         470      10      6           663e677  470
-``sfx_duo`` total           499,547  67,009  41,693      663e677  536,279
-==========================  =======  ======  ==========  =======  ================
+==========================  =======  ======  ==========  =======  =================
+unit                        cells    flops   array bits  commit   cells on 663e677
+==========================  =======  ======  ==========  =======  =================
+``sfx_in_tracker``          178,309  19,757  17,815      fdae457  167,040
+``sfx_export_snoop``        122,870  14,169  4,879       fdae457  121,769
+``sfx_out_tracker``         91,049   11,550  4,460       fdae457  91,049
+``sfx_sharer_filter``       57,296   5,378   2,884       fdae457  57,280
+``sfx_link`` (one link)     32,746   8,212   5,804       fdae457  32,339
+``sfx_fabric_port``         18,962   6,689   5,280       fdae457  17,827
+``sfx_cfg``                 8,134    2,050   568         fdae457  8,134
+``sfx_power_mgr``           3,633    135     0           fdae457  3,633
+``sfx_link_switch``         470      10      6           fdae457  470
+``sfx_duo`` total           513,475  67,950  41,696      fdae457  499,547
+==========================  =======  ======  ==========  =======  =================
 
-The largest parts in the same run are these:
+The largest parts in the 663e677 run are these:
 
 ==================================  ======  ===================================================
 module                              cells   main contents

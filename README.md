@@ -111,7 +111,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 14 s, planted fault caught, on commit 606ce0b | `make formal` |
 | line and branch coverage of `rtl/` and the cover points of the bound checkers | at least 90 % per unit and for the block, every cover point hit | partial run only: the unit benches and 25 of the duo system tests gave 98.3 % of lines and 97.3 % of branches for the block, every unit above 96 %, with 3 cover points not hit; the quad benches and the other system tests were not run | `make coverage` |
 | link CRC unit, layout at 600 MHz | no negative slack | +173 ps setup (WC), +88 ps hold (BC), no DRC | `make pnr` |
-| duo size, Yosys generic cells | about 150,000 cells (plan) | 499,547 cells, 67,009 flops, 41,693 flop-array bits on commit 663e677 (536,279 cells on 8071941) | `make size` |
+| duo size, Yosys generic cells | about 150,000 cells (plan) | 513,475 cells, 67,950 flops, 41,696 flop-array bits on commit fdae457 (499,547 cells on 663e677, before the pipeline registers of this round) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 3 h 1 min on a shared machine: 573,406 cells, 133,909.5 um², WC setup +12.5 ps with no failing endpoint, BC hold -12.8 ps (698 endpoints, all into macro data pins), on commit f056210, before the pipelining of this round | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | every unit passes: inbound tracker +115.8 ps, export snoop engine +98.4 ps, outbound tracker +160.1 ps, sharer filter +57.0 ps, fabric port +296.5 ps, link transmitter +119.5 ps, link receiver +509.0 ps, power manager +280.8 ps, configuration block +277.9 ps, quad link +400.9 ps, link switch with three links +223.5 ps, beat adapter +513.4 ps; hold at BC fails only into macro data pins (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
 | completion bound, every request of every system test | within the specification's bound for the run's traffic | no request past its bound; the longest seen is 11,340 cycles (an upgrade in `sys/snoop_cross_upgrade`, bound 230,584) on commit 4657bb4; a random quad run's bound is about 196 million cycles, so the 200,000-cycle hang watchdog still ends a hung random test first | `make test`, every test of `dv/sys` and `dv/quad` |
@@ -125,7 +125,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 
 - Quad: A quad bridge-only reset test with noise on the receive lanes of the isolated bridge was written, but with its changes to the quad testbench, `quad/xsnp_three_holders_fall`, `quad/bi_three_holders_fall`, `quad/random_reset` and four other quad tests wrote data to memory after a lost link that matched neither the last written value nor memory, on the RTL before this round as well as after it. The cause was not found, so that test and those changes are not in this tree, and the quad build still has no bridge-only reset test. The build has had no synthesis and no `make size`, and no efficiency, latency or power measurement. The power manager's per-link hold count has no bound assertion, so an accounting slip would show only as a link that never sleeps.
 - The full duo synthesis (`make synth`) meets 600 MHz at WC before placement on commit f056210 (+12.5 ps), but the pipelined RTL of this round has not been through a full run, only through the unit runs. Hold at BC fails by up to 12.8 ps on 698 endpoints, every one into the write data pin of a macro (the fabric port's FIFOs from `fab_dat_in` and `fab_snp_in`, the export snoop data buffer, the pin record RAM), which is left to hold repair after placement. Two unit flops of constant error code bits (`u_link.err[144]`, the inbound tracker's `err[149]`) are reported unconstrained.
-- Size: 573,406 cells after technology mapping (`make synth`, f056210), 3.8 times the plan's estimate of about 150,000, and 499,547 generic cells in the last `make size` (663e677). The payloads of the inbound request entries, the export snoop contexts and eviction entries and the pin table's slots are still in flops. Each field is read by several ports or written by two sources in one cycle, and 64-row RAMs below 4,096 bits stay in flops in the RAM wrapper, so a move needs wide merged RAMs per reading port, which has not been done.
+- Size: 573,406 cells after technology mapping (`make synth`, f056210), 3.8 times the plan's estimate of about 150,000, and 513,475 generic cells in the last `make size` (fdae457), up from 499,547 with the pipeline registers of this round. The payloads of the inbound request entries, the export snoop contexts and eviction entries and the pin table's slots are still in flops. Each field is read by several ports or written by two sources in one cycle, and 64-row RAMs below 4,096 bits stay in flops in the RAM wrapper, so a move needs wide merged RAMs per reading port, which has not been done.
 - The unloaded cross-socket read with the link starting in standby takes 128 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget. The link slot efficiency at a 24-cycle PHY fell from 100.00 % to 96.82 % with the inbound tracker's registered inputs, because the CompAck table's entries live a few cycles longer.
 - The eviction entry that owes a WbCancel (Design review, RR-21): the specification now allows such an entry only to a lookup of its own line, and the protocol model with that rule passes, but the RTL still gives the entry to a lookup of any line, so every eviction entry can end up held and a proxy read can deadlock. `sys/model_owed_cancel_held` (known) shows the RTL taking such an entry for another line.
 - A replay-limit error is seen at the far end only through its own acknowledgement time-out, and a far end with no unacknowledged flit has no rule that makes it time out, so its requests toward the failed link could wait for good (Design review, RR-24). Found by reasoning; no test reaches it.
