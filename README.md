@@ -83,9 +83,9 @@ Built, wired into the duo top level and exercised at the top level:
 - isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops. An export snoop or eviction keeps one owed-answer bit per holder socket, so a fallen link ends the wait for that holder alone;
 - entry and set counts as parameters of the units and the bridge core (`OUTBOUND_ENTRIES`, `INBOUND_ENTRIES`, `COMPACK_SLOTS`, `REMOTE_SNOOP_ENTRIES`, `FOREIGN_ENTRIES`, `EVICTION_ENTRIES`, `FILTER_SET_COUNT`). The defaults are the only shipped sizes; `filter/small_sets` runs the filter at 16 sets.
 
-The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes the 39 tests of its system testbench, described below.
+The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes 38 of the 39 tests of its system testbench, described below, and the other is a listed testbench fault.
 
-The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset, and another times every request against the completion bound of the specification for the run's traffic, with assertions that the testbench agents keep the fair backpressure that the bound assumes. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples (the sixth, which needs three requesting sockets, runs on the quad bench), random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a fatal link error from the replay limit with `phy_link_up` still high, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
+The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset, and another times every request against the completion bound of the specification for the run's traffic, with assertions that the testbench agents keep the fair backpressure that the bound assumes. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples (the sixth, which needs three requesting sockets, runs on the quad bench) and the owed-WbCancel case of the protocol model, which is listed known, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a fatal link error from the replay limit with `phy_link_up` still high, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements.
 
 The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six PHY models of 152-bit beats, with the same agents and the one reference model over all four sockets. It has the flows with three remote sharers, two sockets requesting one line in the same cycle, a back-invalidation to three holders racing a read, a writeback crossing a third socket's snoop, one link out of credits, one link asleep while another is busy, two links delivering to one unit in the same cycle, a foreign snoop and a back-invalidation to three holders with one holder's link falling while the others answer late, the move bypass counterexample of the protocol model with three requesting sockets, platform resets with `phy_link_up` raised in the first cycle, kept up through reset or raised as the first beat arrives, random traffic with backpressure, bit errors and resets, and random bursts with long idle gaps in which every link must reach sleep. `dv/quad_idle` brings four bridges up and takes every link into standby and sleep on its own.
 
