@@ -43,6 +43,9 @@ class tb_fabric;
   int egress_owed[CLASSES];  // credits to pulse
   int egress_held[CLASSES];  // credits the bridge holds
   bit egress_hold[CLASSES];  // stop pulsing, for the out-of-credit test
+  int egress_grant[CLASSES] = '{default: 0};  // credits to grant from the next reset, 0 for the tb_cfg count
+  int egress_return[CLASSES] = '{default: 0};  // SNP, RSP and DAT: cycles from a use to its credit pulse, 0 at once
+  longint egress_due[CLASSES][$];  // cycles in which returned credits become owed
   bit snoop_held[line_addr_t];  // home snoops of these lines wait before the bridge
 
   // BACKPRESSURE
@@ -147,6 +150,8 @@ class tb_fabric;
     egress_limit[CLASS_RSP] = tb_cfg::credits_rsp;
     egress_limit[CLASS_DAT] = tb_cfg::credits_dat;
     for (int c = 0; c < CLASSES; c++) begin
+      if (egress_grant[c] > 0) egress_limit[c] = egress_grant[c];
+      egress_due[c].delete();
       egress_owed[c] = egress_limit[c];
       egress_held[c] = 0;
       egress_hold[c] = 0;
@@ -303,7 +308,11 @@ class tb_fabric;
       tb_error($sformatf("socket %0d: bridge sent %s without a %s credit", socket, what, cls.name()));
       egress_held[cls] = 0;
     end
-    if (cls != CLASS_REQ && cls != CLASS_WB) egress_owed[cls]++;
+    if (cls == CLASS_REQ || cls == CLASS_WB) return;
+
+    // A credit owed in cycle t pulses at the bridge in cycle t + 1.
+    if (egress_return[cls] > 1) egress_due[cls].push_back(tb_cfg::now + egress_return[cls] - 1);
+    else egress_owed[cls]++;
   endfunction
 
   function void return_egress_credit(bit wb);
@@ -510,6 +519,10 @@ class tb_fabric;
     end
 
     for (int c = 0; c < CLASSES; c++) begin
+      while (egress_due[c].size() != 0 && egress_due[c][0] <= tb_cfg::now) begin
+        void'(egress_due[c].pop_front());
+        egress_owed[c]++;
+      end
       credit_out[c] = egress_owed[c] > 0 && !egress_hold[c] && !stall(CLASSES + c);
       if (credit_out[c]) begin
         egress_owed[c]--;
@@ -537,9 +550,9 @@ class tb_fabric;
     for (int c = 0; c < CLASSES; c++) begin
       tb_class_e cls;
       cls = tb_class_e'(c);
-      if (egress_held[c] + egress_owed[c] != egress_limit[c])
-        tb_error($sformatf("socket %0d: egress %s credits not all back (%0d held, %0d owed, %0d granted)", socket,
-                           cls.name(), egress_held[c], egress_owed[c], egress_limit[c]));
+      if (egress_held[c] + egress_owed[c] + egress_due[c].size() != egress_limit[c])
+        tb_error($sformatf("socket %0d: egress %s credits not all back (%0d held, %0d owed, %0d returning, %0d granted)",
+                           socket, cls.name(), egress_held[c], egress_owed[c], egress_due[c].size(), egress_limit[c]));
     end
   endfunction
 endclass

@@ -30,6 +30,7 @@ module tb_phy
   int corrupt_kind = -1;  // flit_kind_e of the next flits to corrupt, -1 for none
   int corrupt_ctl = -1;  // with FLIT_LINK, only this link_ctl_e, -1 for any
   int corrupt_left = 0;
+  longint corrupt_from = -1;  // every flit from this tb_cfg::now on gets a bad CRC, -1 for none
   int drop_left = 0;  // first-time sequenced flits still to drop, one beat per flit only
   bit drop_before_idle = 1;  // drop only a flit that idle flits follow
   int drop_idle_run = 1;  // how many, at most the latency less one
@@ -110,6 +111,10 @@ module tb_phy
       sent[kind]++;
       if (tb_phy_cfg::error_kinds[kind] && tb_rng::below(1000000) < tb_phy_cfg::error_ppm) begin
         bit_index = tb_rng::below(FLIT_W);
+        corrupted[kind]++;
+        bad = 1;
+      end else if (corrupt_from >= 0 && tb_cfg::now >= corrupt_from) begin
+        bit_index = FLIT_W - 1 - tb_rng::below(CRC_W);
         corrupted[kind]++;
         bad = 1;
       end else if (corrupt_left > 0 && kind == corrupt_kind &&
