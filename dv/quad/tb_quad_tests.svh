@@ -360,3 +360,4 @@ end
 `QUAD_TEST("bi_three_holders_fall", test_bi_three_holders_fall())
 `QUAD_TEST("model_move_bypass", test_model_move_bypass())
 `QUAD_TESTS({"reset_first_cycle", "reset_first_cycle_up"}, test_reset_first_cycle(test_cycles))
+`include "tb_quad_stress.svh"
