@@ -264,14 +264,17 @@ function automatic void rsnp_combined(int s, logic [7:0] tag);
 endfunction
 
 function automatic void rsnp_answer(int s, int key, string what);
+  string where;
   if (!rsnp_open.exists(key) || rsnp_open[key].answered) return;
   rsnp_open[key].answered = 1;
   rsnp_checked++;
   if (!rsnp_open[key].combined) begin
+    where = "not yet broadcast";
+    if (rsnp_open[key].broadcast) where = "broadcast, no answer yet";
     rsnp_early++;
     tb_error($sformatf("socket %0d answered the remote snoop of line %h from socket %0d (tag %h) with %s before the combined response of its fabric snoop (%s)",
                        s, rsnp_open[key].line, (key / 256) % SOCKETS, key % 256, what,
-                       rsnp_open[key].broadcast ? "broadcast, no answer yet" : "not yet broadcast"));
+                       where));
   end
 endfunction
 
