@@ -209,19 +209,18 @@ typedef struct {
 
 bit rsnp_on = 0;
 rsnp_t rsnp_open[int];
-int rsnp_rx_seq[SOCKETS];  // next new seq toward socket s
-int rsnp_tx_seq[SOCKETS];
+int rsnp_seq[SOCKETS];  // next new seq that socket s sends
 longint rsnp_taken;
 longint rsnp_checked;
 longint rsnp_early;
 longint rsnp_unmatched;
 
-function automatic bit first_time(inout int next, input logic [FLIT_W-1:0] flit);
+function automatic bit first_time(int s, logic [FLIT_W-1:0] flit);
   flit_trailer_t trailer;
   trailer = flit[FLIT_W-1:FLIT_PAYLOAD_W];
   if (trailer.kind != FLIT_CONTROL && trailer.kind != FLIT_DATA) return 0;
-  if (int'(trailer.seq) != next) return 0;
-  next = (next + 1) % 128;
+  if (int'(trailer.seq) != rsnp_seq[s]) return 0;
+  rsnp_seq[s] = (rsnp_seq[s] + 1) % 128;
   return 1;
 endfunction
 
@@ -261,14 +260,17 @@ function automatic void rsnp_combined(int s, logic [7:0] tag);
 endfunction
 
 function automatic void rsnp_answer(int s, int key, string what);
+  string where;
   if (!rsnp_open.exists(key) || rsnp_open[key].answered) return;
   rsnp_open[key].answered = 1;
   rsnp_checked++;
   if (!rsnp_open[key].combined) begin
+    where = "not yet broadcast";
+    if (rsnp_open[key].broadcast) where = "broadcast, no answer yet";
     rsnp_early++;
     tb_error($sformatf("socket %0d answered the remote snoop of line %h (tag %h) with %s before the combined response of its fabric snoop (%s)",
                        s, rsnp_open[key].line, key % 256, what,
-                       rsnp_open[key].broadcast ? "broadcast, no answer yet" : "not yet broadcast"));
+                       where));
   end
 endfunction
 
@@ -299,19 +301,13 @@ always @(posedge clk) begin
   fab_rsp_t rsp;
   fab_dat_t dat;
   bit sent[SOCKETS];
-  bit taken[SOCKETS];
   for (int s = 0; s < SOCKETS; s++) begin
     sent[s] = 0;
-    taken[s] = 0;
-    if (rst_n && tx_valid[s] === 1'b1) sent[s] = first_time(rsnp_tx_seq[s], tx_data[s]);
-    if (rst_n && tx_valid[1-s] === 1'b1) taken[s] = first_time(rsnp_rx_seq[s], tx_data[1-s]);
+    if (!rst_n) rsnp_seq[s] = 0;
+    else if (tx_valid[s] === 1'b1) sent[s] = first_time(s, tx_data[s]);
   end
   if (!rst_n) begin
     rsnp_open.delete();
-    for (int s = 0; s < SOCKETS; s++) begin
-      rsnp_rx_seq[s] = 0;
-      rsnp_tx_seq[s] = 0;
-    end
   end else if (rsnp_on) begin
     // answers before the combined responses of the same cycle
     for (int s = 0; s < SOCKETS; s++) if (sent[s]) rsnp_leave(s, tx_data[s]);
@@ -326,7 +322,7 @@ always @(posedge clk) begin
       end
       if (snp_out_valid[s] === 1'b1) rsnp_broadcast(s, fab_snp_t'(snp_out[s]));
     end
-    for (int s = 0; s < SOCKETS; s++) if (taken[s]) rsnp_arrive(s, tx_data[1-s]);
+    for (int s = 0; s < SOCKETS; s++) if (sent[1-s]) rsnp_arrive(s, tx_data[1-s]);
   end
 end
 
@@ -407,9 +403,17 @@ endtask
 // FAR END OF A REPLAY-LIMIT ERROR
 // Socket 0 reads a line of socket 1. Once the home's grant reaches bridge 1,
 // every flit toward socket 0 gets a bad CRC, so bridge 1 replays up to its
-// REPLAY_LIMIT and goes fatal with phy_link_up still high. Bridge 0 must
-// then see the link fatal within Tdetect and end the read with GRANT_ERR
-// within Tdrain more, as the section on the completion bound gives them.
+// REPLAY_LIMIT and goes fatal with phy_link_up still high. Bridge 0 has
+// nothing of its own to replay, so the receiver's limit must end its wait
+// within (REPLAY_LIMIT + 2) x 128 + L + 16 cycles of the far end's error, the
+// figure that the section on the completion bound gives for such an end, and
+// the read must then drain with GRANT_ERR within Tdrain.
+localparam int ReplayLimit = 8;  // REPLAY_LIMIT after reset
+
+function automatic longint receiver_limit_bound();
+  return (ReplayLimit + 2) * 128 + tb_phy_cfg::latency + 16;
+endfunction
+
 line_addr_t grant_watch_line = '1;
 bit grant_watch_armed = 0;
 
@@ -432,6 +436,7 @@ task automatic test_far_fatal();
   longint fatal_near;
   longint done;
   longint errors_before;
+  longint bound;
   int waited;
   for (int s = 0; s < SOCKETS; s++) begin
     apb_write(s, 12'h014, 32'h0);
@@ -451,13 +456,14 @@ task automatic test_far_fatal();
     if (++waited > 40000) $fatal(1, "[%0d] far_fatal: bridge 1 never reached its replay limit", tb_cfg::now);
   end
   fatal_far = tb_cfg::now;
-  $display("[%0d] far_fatal: bridge 1 stopped sending, Tdetect %0d and Tdrain %0d cycles", tb_cfg::now,
-           tb_cfg::detect_bound, tb_cfg::drain_bound);
+  bound = receiver_limit_bound();
+  $display("[%0d] far_fatal: bridge 1 stopped sending, receiver limit %0d and Tdrain %0d cycles", tb_cfg::now,
+           bound, tb_cfg::drain_bound);
 
   // link fatal at bridge 0, then the read
   fatal_near = -1;
   done = -1;
-  while (tb_cfg::now - fatal_far <= tb_cfg::detect_bound + tb_cfg::drain_bound + 2000 && (fatal_near < 0 || done < 0)) begin
+  while (tb_cfg::now - fatal_far <= tb_cfg::detect_bound + tb_cfg::drain_bound && (fatal_near < 0 || done < 0)) begin
     if (fatal_near < 0) begin
       apb_read(0, 12'h010, status);
       if (status[8] === 1'b1) fatal_near = tb_cfg::now;
@@ -470,12 +476,11 @@ task automatic test_far_fatal();
   apb_read(0, 12'h040, errors);
   $display("[%0d] far_fatal: bridge 0 STATUS %h ERR_STATUS %h, link fatal %0d cycles and read done %0d cycles after bridge 1 stopped (-1 for never)",
            tb_cfg::now, status, errors, fatal_near < 0 ? -1 : fatal_near - fatal_far, done < 0 ? -1 : done - fatal_far);
-  if (fatal_near < 0 || fatal_near - fatal_far > tb_cfg::detect_bound)
-    tb_error($sformatf("far_fatal: bridge 0 did not see its link fatal within Tdetect = %0d cycles of the far end's error",
-                       tb_cfg::detect_bound));
-  if (done < 0 || done - fatal_far > tb_cfg::detect_bound + tb_cfg::drain_bound)
-    tb_error($sformatf("far_fatal: the read of line %h did not complete within Tdetect + Tdrain = %0d cycles", line,
-                       tb_cfg::detect_bound + tb_cfg::drain_bound));
+  if (fatal_near < 0 || fatal_near - fatal_far > bound)
+    tb_error($sformatf("far_fatal: bridge 0 did not see its link fatal within %0d cycles of the far end's error", bound));
+  if (done < 0 || done - fatal_far > bound + tb_cfg::drain_bound)
+    tb_error($sformatf("far_fatal: the read of line %h did not complete within %0d cycles of the far end's error", line,
+                       bound + tb_cfg::drain_bound));
   else if (agent(0, 0).error_done != errors_before + 1)
     tb_error($sformatf("far_fatal: the read of line %h completed without an error", line));
 
