@@ -426,9 +426,17 @@ endtask
 // Socket 0 reads a line of socket 1. Once the home's grant reaches bridge 1,
 // every flit from socket 1 toward socket 0 gets a bad CRC, so bridge 1
 // replays up to its REPLAY_LIMIT and goes fatal on that link with
-// phy_link_up still high. Bridge 0 must then see the link fatal within
-// Tdetect and end the read with GRANT_ERR within Tdrain more, as the section
-// on the completion bound gives them.
+// phy_link_up still high. Bridge 0 has nothing of its own to replay, so the
+// receiver's limit must end its wait within (REPLAY_LIMIT + 2) x 128 + L + 16
+// cycles of the far end's error, the figure that the section on the
+// completion bound gives for such an end, and the read must then drain with
+// GRANT_ERR within Tdrain.
+localparam int ReplayLimit = 8;  // REPLAY_LIMIT after reset
+
+function automatic longint receiver_limit_bound();
+  return (ReplayLimit + 2) * 128 + tb_phy_cfg::latency + 16;
+endfunction
+
 line_addr_t grant_watch_line = '1;
 bit grant_watch_armed = 0;
 
@@ -451,6 +459,7 @@ task automatic test_far_fatal();
   longint fatal_near;
   longint done;
   longint errors_before;
+  longint bound;
   int waited;
   if (link_to(1, 0) != 2) $fatal(1, "far_fatal: link 1->0 is not link 2");
   for (int s = 0; s < SOCKETS; s++) begin
@@ -471,13 +480,14 @@ task automatic test_far_fatal();
     if (++waited > 40000) $fatal(1, "[%0d] far_fatal: bridge 1 never reached its replay limit", tb_cfg::now);
   end
   fatal_far = tb_cfg::now;
-  $display("[%0d] far_fatal: bridge 1 stopped sending to socket 0, Tdetect %0d and Tdrain %0d cycles", tb_cfg::now,
-           tb_cfg::detect_bound, tb_cfg::drain_bound);
+  bound = receiver_limit_bound();
+  $display("[%0d] far_fatal: bridge 1 stopped sending to socket 0, receiver limit %0d and Tdrain %0d cycles", tb_cfg::now,
+           bound, tb_cfg::drain_bound);
 
   // link fatal at bridge 0, then the read
   fatal_near = -1;
   done = -1;
-  while (tb_cfg::now - fatal_far <= tb_cfg::detect_bound + tb_cfg::drain_bound + 2000 && (fatal_near < 0 || done < 0)) begin
+  while (tb_cfg::now - fatal_far <= tb_cfg::detect_bound + tb_cfg::drain_bound && (fatal_near < 0 || done < 0)) begin
     if (fatal_near < 0) begin
       apb_read(0, 12'h010, status);
       if (status[8 + link_to(0, 1)] === 1'b1) fatal_near = tb_cfg::now;
@@ -490,12 +500,11 @@ task automatic test_far_fatal();
   apb_read(0, 12'h040, errors);
   $display("[%0d] far_fatal: bridge 0 STATUS %h ERR_STATUS %h, link fatal %0d cycles and read done %0d cycles after bridge 1 stopped (-1 for never)",
            tb_cfg::now, status, errors, fatal_near < 0 ? -1 : fatal_near - fatal_far, done < 0 ? -1 : done - fatal_far);
-  if (fatal_near < 0 || fatal_near - fatal_far > tb_cfg::detect_bound)
-    tb_error($sformatf("far_fatal: bridge 0 did not see its link to socket 1 fatal within Tdetect = %0d cycles of the far end's error",
-                       tb_cfg::detect_bound));
-  if (done < 0 || done - fatal_far > tb_cfg::detect_bound + tb_cfg::drain_bound)
-    tb_error($sformatf("far_fatal: the read of line %h did not complete within Tdetect + Tdrain = %0d cycles", line,
-                       tb_cfg::detect_bound + tb_cfg::drain_bound));
+  if (fatal_near < 0 || fatal_near - fatal_far > bound)
+    tb_error($sformatf("far_fatal: bridge 0 did not see its link to socket 1 fatal within %0d cycles of the far end's error", bound));
+  if (done < 0 || done - fatal_far > bound + tb_cfg::drain_bound)
+    tb_error($sformatf("far_fatal: the read of line %h did not complete within %0d cycles of the far end's error", line,
+                       bound + tb_cfg::drain_bound));
   else if (agent(0, 0).error_done != errors_before + 1)
     tb_error($sformatf("far_fatal: the read of line %h completed without an error", line));
 
