@@ -604,4 +604,5 @@ module tb_sys;
 
   `include "tb_sys_tests.svh"
   `include "tb_sys_power.svh"
+  `include "tb_sys_ports.svh"
 endmodule
