@@ -626,4 +626,5 @@ module tb_quad;
   endtask
 
   `include "tb_quad_tests.svh"
+  `include "tb_quad_ports.svh"
 endmodule

@@ -7,6 +7,7 @@ package tb_port_rules_pkg;
     RULE_FABRIC_FIELDS,
     RULE_LINK_HEADERS,
     RULE_SNP_STATE,
+    RULE_LINK_TAGS,
     RULE_LINK_FIELDS,
     RULE_REPLAY_REQ,
     RULE_REPLAY_CAUSE,
@@ -24,6 +25,7 @@ package tb_port_rules_pkg;
       RULE_FABRIC_FIELDS: return "fabric_fields";
       RULE_LINK_HEADERS: return "link_headers";
       RULE_SNP_STATE: return "snp_state";
+      RULE_LINK_TAGS: return "link_tags";
       RULE_LINK_FIELDS: return "link_fields";
       RULE_REPLAY_REQ: return "replay_req";
       RULE_REPLAY_CAUSE: return "replay_cause";
@@ -209,6 +211,12 @@ module tb_link_rules
   longint accepted[VCS];  // messages accepted in order, by VC
   longint returned[VCS];  // credits returned in first-time flits, by VC
 
+  // contexts of the peer that wait for an answer from this end
+  localparam int OpenRequest = 0;  // by the request's src_tag
+  localparam int OpenPull = 1;  // by the LRSP_WB_PULL's src_tag
+  localparam int OpenSnoop = 2;  // by the snoop's src_tag
+  int open_contexts[int];  // count by kind and tag
+
   // replay requests
   bit awaiting;  // a drop is not yet made good
   bit entitled;  // the first drop still owes its request
@@ -249,6 +257,7 @@ module tb_link_rules
       accepted[v] = 0;
       returned[v] = 0;
     end
+    open_contexts.delete();
     clear_handshake();
   endfunction
 
@@ -285,6 +294,28 @@ module tb_link_rules
     if (tx_oldest != tx_next_seq)
       violation(RULE_PM_CREDITS, $sformatf("%s sent with sequence numbers %0d to %0d unacknowledged", what, tx_oldest,
                                            (tx_next_seq + 127) % 128));
+  endfunction
+
+  // An answer names a context that the peer opened on this link and that is
+  // still waiting. The last answer to it closes it.
+  function automatic int open_count(int kind, tag_t tag);
+    int key;
+    key = kind * 256 + int'(tag);
+    return open_contexts.exists(key) ? open_contexts[key] : 0;
+  endfunction
+
+  function automatic void open_context(int kind, tag_t tag);
+    open_contexts[kind*256+int'(tag)] = open_count(kind, tag) + 1;
+  endfunction
+
+  function automatic void close_if_open(int kind, tag_t tag);
+    if (open_count(kind, tag) > 0) open_contexts[kind*256+int'(tag)]--;
+  endfunction
+
+  function automatic void answer(int kind, tag_t tag, bit last, string what);
+    if (open_count(kind, tag) == 0)
+      violation(RULE_LINK_TAGS, $sformatf("%s names %h, which has nothing open toward this end", what, tag));
+    else if (last) close_if_open(kind, tag);
   endfunction
 
   function automatic void check_header(flit_hdr_t header, int slot);
@@ -349,6 +380,14 @@ module tb_link_rules
     if (!src_ok) violation(RULE_LINK_HEADERS, {what, ": src_tag outside the opcode table"});
     if (!dst_ok) violation(RULE_LINK_HEADERS, {what, ": dst_tag outside the opcode table"});
     if (header.poison != poison) violation(RULE_LINK_HEADERS, $sformatf("%s: poison must be %0d", what, poison));
+    if (header.vc == VC_RSP)
+      case (header.op)
+        LRSP_SNP_I, LRSP_SNP_S, LRSP_SNP_POISON: answer(OpenSnoop, dst, 1, {what, ", a snoop answer,"});
+        LRSP_WB_PULL: answer(OpenRequest, dst, 0, {what, ", a pull,"});
+        LRSP_WB_COMP, LRSP_ERR_COMP: answer(OpenRequest, dst, 1, {what, ", a completion,"});
+        LRSP_WB_CANCEL: answer(OpenPull, dst, 1, {what, ", a cancel,"});
+        default: ;
+      endcase
     if (header.vc == VC_RSP && header.op == LRSP_SNP_I && header.state != SNPST_I)
       violation(RULE_SNP_STATE, {what, ": LRSP_SNP_I must carry SNPST_I"});
     else if (header.vc == VC_RSP && header.op == LRSP_SNP_S && header.state != SNPST_S)
@@ -377,6 +416,19 @@ module tb_link_rules
           tx_next_seq = (tx_next_seq + 1) % 128;
           tx_first++;
           returned[trailer.credit_vc] += trailer.credit_count;
+          if (trailer.kind == FLIT_DATA) begin
+            data_tag_t data_tag;
+            data_tag = trailer.kind_field;
+            if (data_tag.tag.space == TAG_OUT)
+              answer(OpenRequest, data_tag.tag, data_tag.beat,
+                     $sformatf("read data flit beat %0d to %h", data_tag.beat, data_tag.tag));
+            else if (data_tag.meta == DMETA_WB_DATA)
+              answer(OpenPull, data_tag.tag, data_tag.beat, $sformatf("writeback data flit beat %0d to %h", data_tag.beat,
+                                                                        data_tag.tag));
+            else if (data_tag.meta == DMETA_POISON && data_tag.beat && open_count(OpenSnoop, data_tag.tag) == 0)
+              close_if_open(OpenPull, data_tag.tag);
+            else if (data_tag.beat) close_if_open(OpenSnoop, data_tag.tag);
+          end
           if (trailer.kind == FLIT_CONTROL) begin
             if (trailer.kind_field != 0) violation(RULE_LINK_FIELDS, "control flit with a nonzero kind field");
             if (payload[255:252] != 0) violation(RULE_LINK_FIELDS, "control flit with payload bits 255:252 set");
@@ -488,7 +540,11 @@ module tb_link_rules
         end else begin
           for (int h = 0; h < HDRS_PER_FLIT; h++) begin
             header = payload[h*HDR_W+:HDR_W];
-            if (header.valid) accepted[header.vc]++;
+            if (!header.valid) continue;
+            accepted[header.vc]++;
+            if (header.vc == VC_REQ) open_context(OpenRequest, header.src_tag);
+            if (header.vc == VC_SNP) open_context(OpenSnoop, header.src_tag);
+            if (header.vc == VC_RSP && header.op == LRSP_WB_PULL) open_context(OpenPull, header.src_tag);
           end
         end
       end
