@@ -42,7 +42,7 @@ package tb_port_rules_pkg;
   // A rule is judged in every test once the RTL keeps it, and before that
   // only in its directed tests. +rule_NAME=1 or +rule_NAME=0 overrides both.
   function automatic bit rule_everywhere(int rule);
-    return rule inside {RULE_FABRIC_FIELDS, RULE_LINK_FIELDS};
+    return rule inside {RULE_FABRIC_FIELDS, RULE_LINK_FIELDS, RULE_LINK_HEADERS, RULE_LINK_TAGS};
   endfunction
 
   function automatic bit rule_directed(int rule, string test);
@@ -189,6 +189,9 @@ module tb_link_rules
   // a whole replay, which goes first.
   localparam int ResendSlack = 8 * BEATS;
   localparam int ReplaySlack = REPLAY_DEPTH * BEATS;
+  // A time-out request may already be on its way when the awaited flit
+  // arrives at the port.
+  localparam int ReplaySettle = 16;
   localparam int Initial[VCS] = '{REQ_CREDITS, SNP_CREDITS, LINK_RSP_CREDITS, LINK_DAT_CREDITS};
 
   longint cycle;
@@ -220,6 +223,9 @@ module tb_link_rules
   // replay requests
   bit awaiting;  // a drop is not yet made good
   bit entitled;  // the first drop still owes its request
+  longint last_drop;
+  longint last_entry;
+  longint made_good;  // cycle the awaited flit arrived
   longint replay_requests;
   longint drops;
 
@@ -257,6 +263,9 @@ module tb_link_rules
       accepted[v] = 0;
       returned[v] = 0;
     end
+    last_drop = -1;
+    last_entry = -1;
+    made_good = -1000;
     open_contexts.delete();
     clear_handshake();
   endfunction
@@ -456,9 +465,10 @@ module tb_link_rules
             violation(RULE_REPLAY_REQ, $sformatf("LCTL_REPLAY_REQ payload %h with ack %0d, expected %h", payload[15:0],
                                                  trailer.ack, (int'(trailer.ack) + 1) % 128));
           if (entitled) entitled = 0;
-          else if (!awaiting)
-            violation(RULE_REPLAY_CAUSE, $sformatf("LCTL_REPLAY_REQ(%0d) sent with no dropped flit awaiting its replay since the last power-state entry",
-                                                   payload[SEQ_W-1:0]));
+          else if (!awaiting && cycle - made_good > ReplaySettle)
+            violation(RULE_REPLAY_CAUSE, $sformatf("LCTL_REPLAY_REQ(%0d) sent with no dropped flit awaiting its replay since the last power-state entry (last drop %0d cycles ago, last entry %0d cycles ago)",
+                                                   payload[SEQ_W-1:0], last_drop < 0 ? -1 : cycle - last_drop,
+                                                   last_entry < 0 ? -1 : cycle - last_entry));
         end else if (ctl <= LCTL_PM_WAKE) begin
           if (payload[FLIT_PAYLOAD_W-1:2] != 0 || payload[1:0] > PM_SLEEP)
             violation(RULE_LINK_FIELDS, $sformatf("%s payload %h", link_ctl_e'(ctl), payload[15:0]));
@@ -500,6 +510,7 @@ module tb_link_rules
   // RECEIVE
   function automatic void dropped();
     drops++;
+    last_drop = cycle;
     if (!awaiting) begin
       awaiting = 1;
       entitled = 1;
@@ -534,6 +545,7 @@ module tb_link_rules
           return;
         end
         rx_expected = (rx_expected + 1) % 128;
+        if (awaiting) made_good = cycle;
         awaiting = 0;
         if (trailer.kind == FLIT_DATA) begin
           accepted[VC_DAT]++;
@@ -603,6 +615,7 @@ module tb_link_rules
         // flight at the entry are dropped up to the first gap.
         entry_now = pm_ack === 1'b1 && pm_req != PM_ACTIVE;
         if (entry_now && !entered) begin
+          last_entry = cycle;
           awaiting = 0;
           entitled = 0;
           clear_handshake();

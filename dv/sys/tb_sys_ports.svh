@@ -244,6 +244,52 @@ task automatic test_ports_pm_race(input int cycles);
   for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd64);
 endtask
 
+// BAD CRC JUST BEFORE A STANDBY ENTRY
+// Socket 0 initiates standby and socket 1 answers with LCTL_PM_ACK. The PHY
+// then corrupts the first idle flit that socket 0 sends a given number of
+// cycles after that answer, so that in some rounds the flit reaches socket 1
+// just before phy_pm_ack. After the exit socket 1 may request no replay for
+// it.
+task automatic test_ports_replay_entry();
+  longint acks;
+  longint corrupted;
+  int waited;
+  int late;
+  apb_write(1, 12'h030, 32'd200);
+  late = 0;
+  for (int offset = 0; offset <= 16; offset++) begin
+    script(0, 0, 0, home_line(1, 24600 + offset));
+    run_script("read before the entry");
+    acks = g_port_rules[1].u_link.ctl_sent[LCTL_PM_ACK];
+    waited = 0;
+    while (g_port_rules[1].u_link.ctl_sent[LCTL_PM_ACK] == acks) begin
+      @(posedge clk);
+      if (++waited > 20000) $fatal(1, "ports_replay_entry: socket 1 never answered LCTL_PM_ACK");
+    end
+    repeat (offset) @(posedge clk);
+    @(negedge clk);
+    corrupted = u_phy01.corrupted[FLIT_IDLE];
+    u_phy01.corrupt_kind = FLIT_IDLE;
+    u_phy01.corrupt_left = 1;
+    waited = 0;
+    while (pm_ack[1] !== 1'b1 || pm_req[1] == PM_ACTIVE) begin
+      @(posedge clk);
+      if (++waited > 2000) break;
+    end
+    @(negedge clk);
+    u_phy01.corrupt_left = 0;
+    u_phy01.corrupt_kind = -1;
+    if (u_phy01.corrupted[FLIT_IDLE] > corrupted && waited < 2000) late++;
+    repeat (200) @(posedge clk);
+  end
+  $display("ports_replay_entry: %0d rounds with an idle flit corrupted before the entry", late);
+  if (late == 0) tb_error("ports_replay_entry: no corrupted idle flit came before an entry");
+  script(0, 0, 0, home_line(1, 24700));
+  run_script("read after the last entry");
+  repeat (400) @(posedge clk);
+  apb_write(1, 12'h030, 32'd64);
+endtask
+
 `SYS_TEST("ports_home_tag", test_ports_home_tag())
 `SYS_TEST("ports_err_comp", test_ports_err_comp())
 `SYS_TEST("ports_snoop_shared", test_ports_snoop_shared())
@@ -252,3 +298,4 @@ endtask
 `SYS_TEST("ports_entry_credits", test_ports_entry_credits())
 `SYS_TEST("ports_withdraw_nak", test_ports_withdraw_nak())
 `SYS_TEST("ports_pm_race", test_ports_pm_race(test_cycles))
+`SYS_TEST("ports_replay_entry", test_ports_replay_entry())
