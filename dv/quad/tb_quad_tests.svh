@@ -26,14 +26,18 @@ function automatic void quad_map();
 endfunction
 
 // RESET AND BRING-UP
+// The reset and the fall of phy_link_up are driven with nonblocking
+// assignments, so that every process at this clock edge still sees the link
+// up and out of reset, and the next edge sees both changes together. A
+// monitor that saw the fall first would report a lost link on every link.
 task automatic do_reset(input bit platform, input int cycles);
   fabric_run = 0;
-  rst_platform = platform;
-  rst_n = 0;
+  rst_platform <= platform;
+  rst_n <= 0;
   for (int s = 0; s < SOCKETS; s++) begin
     fabric[s].reset();
     for (int l = 0; l < LINKS; l++) late_up[s][l] = 0;
-    link_up[s] = link_up_mode == 1 && platform ? '1 : '0;
+    link_up[s] <= link_up_mode == 1 && platform ? '1 : '0;
   end
   if (platform) ref_model.reset_all();
   repeat (cycles) @(posedge clk);
