@@ -139,26 +139,79 @@ module tb_quad;
   // +link_up_mode=0 raises phy_link_up at both ends in the first cycle after
   // reset, 1 keeps it high through a platform reset, and 2 raises the lower
   // socket's end in the first cycle and the other end only in the cycle in
-  // which the first beat from the lower end arrives there. While an end's
-  // phy_link_up is low or its bridge is in reset, its receive lanes carry
-  // random noise unless +phy_noise=0.
+  // which the first beat from the lower end arrives there.
+  //
+  // A bridge must ignore its receive lanes in reset, while phy_link_up is low
+  // and while it is isolated, so the PHY drives noise there. Noise comes as
+  // whole flits of two consecutive beats. Half of them carry a good CRC and a
+  // quarter of those sequence number 0, which a bridge that listened would
+  // accept as its first flit. +phy_noise=N sets the noise flits per mille of
+  // the free flit slots, 0 turns the noise off.
   int link_up_mode = 0;
-  int phy_noise = 1;
+  int phy_noise = 500;
   bit late_up[SOCKETS][LINKS] = '{default: 0};  // end waits for the first beat to rise
+  bit isolated[SOCKETS] = '{default: 0};
+  longint unsigned noise_state = 64'h2545_F491_4F6C_DD1D;  // own stream, so tb_rng runs as before
+  logic noise_window[SOCKETS][LINKS];
   logic rx_noise_valid[SOCKETS][LINKS];
   logic [LANE_W-1:0] rx_noise_data[SOCKETS][LINKS];
+  logic [LANE_W-1:0] noise_upper[SOCKETS][LINKS];  // beat 1 of the noise flit under way
+  bit noise_second[SOCKETS][LINKS] = '{default: 0};
+  logic bridge_rst_n_seen[SOCKETS] = '{default: 0};  // bridge reset as sampled in the last cycle
+  longint noise_beats[SOCKETS];
+  longint first_cycle_beats[SOCKETS];  // beats in the first cycle after a reset
 
-  always @(negedge clk)
-    for (int s = 0; s < SOCKETS; s++)
-    for (int l = 0; l < LINKS; l++) begin
-      rx_noise_valid[s][l] <= 1'($urandom);
-      for (int w = 0; w < LANE_W; w += 32) rx_noise_data[s][l][w+:32] <= $urandom;
+  function automatic longint unsigned noise_next();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 7;
+    noise_state ^= noise_state << 17;
+    return noise_state;
+  endfunction
+
+  function automatic logic [FLIT_W-1:0] noise_flit();
+    logic [FLIT_W-1:0] flit;
+    flit_trailer_t trailer;
+    for (int k = 0; k < FLIT_W; k += 64) flit[k+:64] = noise_next();
+    if (noise_next() % 2 == 0) begin
+      trailer = flit[FLIT_W-1:FLIT_PAYLOAD_W];
+      if (noise_next() % 4 == 0) trailer.seq = '0;
+      flit[FLIT_W-1:FLIT_PAYLOAD_W] = trailer;
+      trailer.crc = tb_crc16({flit[FLIT_PAYLOAD_W+31:FLIT_PAYLOAD_W], flit[FLIT_PAYLOAD_W-1:0]});
+      flit[FLIT_W-1:FLIT_PAYLOAD_W] = trailer;
+    end
+    return flit;
+  endfunction
+
+  // A beat 0 of noise always comes in the first cycle after a reset.
+  always @(posedge clk)
+    for (int s = 0; s < SOCKETS; s++) begin
+      for (int l = 0; l < LINKS; l++) begin
+        if (bridge_rst_n[s] === 1'b1 && !bridge_rst_n_seen[s] && rx_valid[s][l] === 1'b1) first_cycle_beats[s]++;
+        if (noise_window[s][l] && rx_valid[s][l] === 1'b1) noise_beats[s]++;
+        if (noise_second[s][l]) begin
+          rx_noise_valid[s][l] <= 1'b1;
+          rx_noise_data[s][l] <= noise_upper[s][l];
+          noise_second[s][l] = 0;
+        end else if (bridge_rst_n[s] !== 1'b1 || noise_next() % 1000 < phy_noise) begin
+          logic [FLIT_W-1:0] flit;
+          flit = noise_flit();
+          rx_noise_valid[s][l] <= 1'b1;
+          rx_noise_data[s][l] <= flit[LANE_W-1:0];
+          noise_upper[s][l] = flit[FLIT_W-1:LANE_W];
+          noise_second[s][l] = 1;
+        end else begin
+          rx_noise_valid[s][l] <= 1'b0;
+          rx_noise_data[s][l] <= LANE_W'(noise_next());
+        end
+      end
+      bridge_rst_n_seen[s] <= bridge_rst_n[s];
     end
 
   always_comb begin
     for (int s = 0; s < SOCKETS; s++)
     for (int l = 0; l < LINKS; l++) begin
-      if (phy_noise != 0 && (link_up[s][l] !== 1'b1 || bridge_rst_n[s] !== 1'b1)) begin
+      noise_window[s][l] = phy_noise != 0 && (link_up[s][l] !== 1'b1 || bridge_rst_n[s] !== 1'b1 || isolated[s]);
+      if (noise_window[s][l]) begin
         rx_valid[s][l] = rx_noise_valid[s][l];
         rx_data[s][l*LANE_W+:LANE_W] = rx_noise_data[s][l];
       end else begin
@@ -424,7 +477,7 @@ module tb_quad;
           link_lost[s][l] = 0;
           must_send[s][l] = 0;
           irq_due[s] = 0;
-        end else if (link_up[s][l] === 1'b1) begin
+        end else if (link_up[s][l] === 1'b1 && !isolated[s]) begin
           link_was_up[s][l] <= 1;
           must_send[s][l] = link_was_up[s][l] && pm_req[s][2*l+:2] == PM_ACTIVE && pm_ack[s][l] === 1'b1 ?
               must_send[s][l] + 1 : 0;
@@ -436,7 +489,7 @@ module tb_quad;
           end
         end else if (link_was_up[s][l] && !link_lost[s][l]) begin
           link_lost[s][l] = 1;
-          tb_link_fatal(s, peer_of(s, l), $sformatf("phy_link_up of link %0d fell", l));
+          tb_link_fatal(s, peer_of(s, l), $sformatf(isolated[s] ? "link %0d is isolated" : "phy_link_up of link %0d fell", l));
           if (ref_model != null) ref_model.lose_link(s, peer_of(s, l));
         end
       end

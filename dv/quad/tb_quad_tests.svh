@@ -39,7 +39,10 @@ task automatic do_reset(input bit platform, input int cycles);
     for (int l = 0; l < LINKS; l++) late_up[s][l] = 0;
     link_up[s] <= link_up_mode == 1 && platform ? '1 : '0;
   end
-  if (platform) ref_model.reset_all();
+  if (platform) begin
+    ref_model.reset_all();
+    for (int s = 0; s < SOCKETS; s++) isolated[s] = 0;
+  end
   repeat (cycles) @(posedge clk);
   rst_n <= 1;
   fabric_run = 1;
@@ -276,6 +279,7 @@ endtask
 `include "tb_quad_link_fall.svh"
 `include "tb_quad_model.svh"
 `include "tb_quad_reset.svh"
+`include "tb_quad_bridge_reset.svh"
 
 // TEST SELECTION
 // Every test body runs in an initial process of its own, started once
@@ -317,6 +321,7 @@ initial begin
   if (tb_phy_cfg::latency < 2 || tb_phy_cfg::latency + phy_spread > PHY_LATENCY_MAX)
     $fatal(1, "PHY latency out of range");
   tb_rng::seed(longint'(seed));
+  noise_state ^= longint'(seed) * 64'h9E37_79B9_7F4A_7C15;
   quad_map();
   ref_model = new();
   for (int s = 0; s < SOCKETS; s++) fabric[s] = new(s, ref_model);
@@ -364,3 +369,7 @@ end
 `QUAD_TEST("bi_three_holders_fall", test_bi_three_holders_fall())
 `QUAD_TEST("model_move_bypass", test_model_move_bypass())
 `QUAD_TESTS({"reset_first_cycle", "reset_first_cycle_up"}, test_reset_first_cycle(test_cycles))
+`QUAD_TEST("reset_bridge_alone_0", test_reset_bridge_alone(0, test_cycles))
+`QUAD_TEST("reset_bridge_alone_1", test_reset_bridge_alone(1, test_cycles))
+`QUAD_TEST("reset_bridge_alone_2", test_reset_bridge_alone(2, test_cycles))
+`QUAD_TEST("reset_bridge_alone_3", test_reset_bridge_alone(3, test_cycles))
