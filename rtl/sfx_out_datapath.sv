@@ -98,6 +98,7 @@ module sfx_out_datapath
   logic fab_last;
   logic [ENTRIES-1:0] fab_want;
   logic [OUT_INDEX_W:0] fab_first;
+  out_index_t fab_start;  // one past the last pick
   logic fab_pick;
   logic fab_direct;
   logic fab_read_valid;
@@ -123,6 +124,7 @@ module sfx_out_datapath
   logic link_last;
   logic [ENTRIES-1:0] link_want;
   logic [OUT_INDEX_W:0] link_first;
+  out_index_t link_start;  // one past the last pick
   logic link_pick;
   logic link_read_valid;
   link_dat_t link_read_header;
@@ -229,10 +231,11 @@ module sfx_out_datapath
     end
   end
 
-  // A line whose last beat is written in this cycle is picked at once when no
-  // other line waits, which saves the cycle its entry would spend in the
-  // deliver state before the pick.
-  assign fab_first = find_first(OUT_ENTRIES'(fab_want));
+  // Lines are picked round robin from the entry after the last pick, because
+  // allocation refills the lowest entries first. A line whose last beat is
+  // written in this cycle is picked at once when no other line waits, which
+  // saves the cycle its entry would spend in the deliver state before the pick.
+  assign fab_first = find_next(OUT_ENTRIES'(fab_want), fab_start);
   assign fab_space = (fab_out_count + OUT_COUNT_W'(fab_read_valid)) < OUT_COUNT_W'(OUT_FIFO_DEPTH);
   assign fab_go = fab_busy && fab_space && (fab_no_read || fab_read_grant);
   assign fab_last = fab_go && fab_beat;
@@ -260,6 +263,11 @@ module sfx_out_datapath
   end
 
   assign fab_pick_entry = fab_direct ? link_write_entry : fab_first[OUT_INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fab_start <= '0;
+    else if (fab_pick) fab_start <= fab_pick_entry + 1'b1;
+  end
 
   always_comb begin
     fab_pick_header = '0;
@@ -338,7 +346,7 @@ module sfx_out_datapath
     end
   end
 
-  assign link_first = find_first(OUT_ENTRIES'(link_want));
+  assign link_first = find_next(OUT_ENTRIES'(link_want), link_start);
   assign link_space = (link_out_count + OUT_COUNT_W'(link_read_valid)) <
       OUT_COUNT_W'(OUT_FIFO_DEPTH);
   assign link_go = link_read_grant;
@@ -367,6 +375,12 @@ module sfx_out_datapath
   end
 
   assign link_pick_entry = link_first[OUT_INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_start <= '0;
+    else if (link_pick) link_start <= link_pick_entry + 1'b1;
+  end
+
   assign link_pick_snoop = ctrl_q[link_pick_entry].snoop_pending;
 
   always_comb begin

@@ -45,6 +45,9 @@ module sfx_out_msg_send
   logic [OUT_INDEX_W:0] link_req_first;
   logic [OUT_INDEX_W:0] link_rsp_first;
   logic [OUT_INDEX_W:0] fab_rsp_first;
+  out_index_t link_req_start;  // one past the last pick
+  out_index_t link_rsp_start;
+  out_index_t fab_rsp_start;
 
   link_msg_t link_req_msg;
   link_msg_t link_rsp_pick_msg;
@@ -76,9 +79,13 @@ module sfx_out_msg_send
     end
   end
 
-  assign link_req_first = find_first(OUT_ENTRIES'(want_link_req));
-  assign link_rsp_first = find_first(OUT_ENTRIES'(want_link_rsp));
-  assign fab_rsp_first = find_first(OUT_ENTRIES'(want_fab_rsp));
+  // PICKS
+  // Every sender picks round robin from the entry after its last pick.
+  // Allocation refills the lowest free entries first, so a lowest-first pick
+  // would pass over a higher entry for as long as the load lasts.
+  assign link_req_first = find_next(OUT_ENTRIES'(want_link_req), link_req_start);
+  assign link_rsp_first = find_next(OUT_ENTRIES'(want_link_rsp), link_rsp_start);
+  assign fab_rsp_first = find_next(OUT_ENTRIES'(want_fab_rsp), fab_rsp_start);
 
   assign link_req_room = link_req_count < COUNT_W'(FIFO_DEPTH);
   assign link_rsp_room = link_rsp_count + COUNT_W'(link_rsp_stage_valid) < COUNT_W'(RSP_FIFO_DEPTH);
@@ -90,6 +97,18 @@ module sfx_out_msg_send
   assign link_rsp_pick_entry = link_rsp_first[OUT_INDEX_W-1:0];
   assign fab_rsp_pick_valid = fab_rsp_first[OUT_INDEX_W] && fab_rsp_room;
   assign fab_rsp_pick_entry = fab_rsp_first[OUT_INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_req_start <= '0;
+      link_rsp_start <= '0;
+      fab_rsp_start  <= '0;
+    end else begin
+      if (link_req_pick_valid) link_req_start <= link_req_pick_entry + 1'b1;
+      if (link_rsp_pick_valid) link_rsp_start <= link_rsp_pick_entry + 1'b1;
+      if (fab_rsp_pick_valid) fab_rsp_start <= fab_rsp_pick_entry + 1'b1;
+    end
+  end
 
   // LINK REQUEST
   always_comb begin

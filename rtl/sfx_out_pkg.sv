@@ -85,6 +85,16 @@ package sfx_out_pkg;
     return '0;
   endfunction
 
+  // Round-robin pick: the lowest set bit at or above start, else the lowest
+  // set bit. The two searches run side by side, and start comes from a flop.
+  function automatic logic [OUT_INDEX_W:0] find_next(logic [OUT_ENTRIES-1:0] vector,
+                                                     out_index_t start);
+    logic [OUT_INDEX_W:0] upper;
+    upper = find_first(vector & ({OUT_ENTRIES{1'b1}} << start));
+    if (upper[OUT_INDEX_W]) return upper;
+    return find_first(vector);
+  endfunction
+
   // Link l connects to socket (socket_id + 1 + l) mod sockets. The
   // difference must wrap at the build's socket count, because modulo 4 a duo
   // socket 1 would look for socket 0 on link 2. The own socket maps past the

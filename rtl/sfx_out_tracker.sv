@@ -76,6 +76,7 @@ module sfx_out_tracker
   logic [ENTRIES-1:0] retire_want;
   logic [OUT_INDEX_W:0] retire_first;
   out_index_t retire_pick;
+  out_index_t retire_start;  // one past the last pick
   logic retire_join;  // this cycle's allocation joins behind the chosen entry
   logic retire_owner;  // and the chosen entry owns its line
   out_retire_t retire;
@@ -306,6 +307,8 @@ module sfx_out_tracker
   // wake list, so that allocation is applied to the chosen list here. An
   // entry with a take in flight is skipped, because it may have drained to
   // the done state in the search cycle and owes the snoop data from now on.
+  // The pick is round robin, because entries can reach the done state as
+  // fast as one retires and allocation reuses the lowest entries first.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending &&
@@ -314,15 +317,17 @@ module sfx_out_tracker
     end
   end
 
-  assign retire_first = find_first(OUT_ENTRIES'(retire_want));
+  assign retire_first = find_next(OUT_ENTRIES'(retire_want), retire_start);
   assign retire_pick  = retire_first[OUT_INDEX_W-1:0];
   assign retire_join  = alloc.valid && alloc.park && alloc.tail == retire_pick;
   assign retire_owner = alloc.valid && alloc.park && alloc.owner == retire_pick;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retire <= '0;
+      retire       <= '0;
+      retire_start <= '0;
     end else begin
+      if (retire_first[OUT_INDEX_W]) retire_start <= retire_pick + 1'b1;
       retire.valid      <= retire_first[OUT_INDEX_W];
       retire.entry      <= retire_pick;
       retire.next_valid <= ctrl_q[retire_pick].next_valid || retire_join;
