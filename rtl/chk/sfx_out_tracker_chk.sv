@@ -1,42 +1,60 @@
-// Assertions on the outbound tracker: CAM uniqueness, wake lists, allocation and handshakes.
+// Assertions on the outbound tracker: CAM uniqueness, wake lists, allocation, fairness and handshakes.
 module sfx_out_tracker_chk
   import sfx_pkg::*;
   import sfx_out_pkg::*;
 #(
     parameter int ENTRIES = OUT_ENTRIES
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input out_info_t                info_q           [ENTRIES],
-    input out_ctrl_t                ctrl_q           [ENTRIES],
-    input out_ctrl_t                ctrl_next        [ENTRIES],
-    input logic                     info_write       [ENTRIES],
-    input out_alloc_t               alloc,
-    input out_retire_t              retire,
-    input logic        [GROUPS-1:0] group_req,
-    input logic                     all_links_usable,
-    input logic        [       6:0] free_count,
-    input logic                     fab_rsp_out_valid,
-    input logic                     fab_rsp_out_ready,
-    input fab_rsp_t                 fab_rsp_out_data,
-    input logic                     fab_dat_out_valid,
-    input logic                     fab_dat_out_ready,
-    input fab_dat_t                 fab_dat_out_data,
-    input logic                     link_req_valid,
-    input logic                     link_req_ready,
-    input link_msg_t                link_req_data,
-    input logic                     link_rsp_valid,
-    input logic                     link_rsp_ready,
-    input link_msg_t                link_rsp_data,
-    input logic                     link_dat_valid,
-    input logic                     link_dat_ready,
-    input link_dat_t                link_dat_data,
-    input logic                     link_rsp_in_ready,
-    input logic                     link_dat_in_ready,
-    input logic                     wb_fifo_push,
-    input logic        [       1:0] wb_fifo_count,
-    input logic                     search_valid,
-    input line_addr_t               search_addr
+    input logic                      clk,
+    input logic                      rst_n,
+    input out_info_t                 info_q           [ENTRIES],
+    input out_ctrl_t                 ctrl_q           [ENTRIES],
+    input out_ctrl_t                 ctrl_next        [ENTRIES],
+    input logic                      info_write       [ENTRIES],
+    input out_alloc_t                alloc,
+    input out_retire_t               retire,
+    input logic        [ GROUPS-1:0] group_req,
+    input logic                      all_links_usable,
+    input logic        [        6:0] free_count,
+    input logic                      fab_rsp_out_valid,
+    input logic                      fab_rsp_out_ready,
+    input fab_rsp_t                  fab_rsp_out_data,
+    input logic                      fab_dat_out_valid,
+    input logic                      fab_dat_out_ready,
+    input fab_dat_t                  fab_dat_out_data,
+    input logic                      link_req_valid,
+    input logic                      link_req_ready,
+    input link_msg_t                 link_req_data,
+    input logic                      link_rsp_valid,
+    input logic                      link_rsp_ready,
+    input link_msg_t                 link_rsp_data,
+    input logic                      link_dat_valid,
+    input logic                      link_dat_ready,
+    input link_dat_t                 link_dat_data,
+    input logic                      link_rsp_in_ready,
+    input logic                      link_dat_in_ready,
+    input logic                      wb_fifo_push,
+    input logic        [        1:0] wb_fifo_count,
+    input logic                      search_valid,
+    input line_addr_t                search_addr,
+    input logic        [ENTRIES-1:0] link_req_want,
+    input logic                      link_req_pick,
+    input out_index_t                link_req_entry,
+    input logic        [ENTRIES-1:0] link_rsp_want,
+    input logic                      link_rsp_pick,
+    input out_index_t                link_rsp_entry,
+    input logic        [ENTRIES-1:0] fab_rsp_want,
+    input logic                      fab_rsp_pick,
+    input out_index_t                fab_rsp_entry,
+    input logic        [ENTRIES-1:0] fab_dat_want,
+    input logic                      fab_dat_pick,
+    input out_index_t                fab_dat_entry,
+    input logic        [ENTRIES-1:0] link_dat_want,
+    input logic                      link_dat_pick,
+    input out_index_t                link_dat_entry,
+    input logic        [ENTRIES-1:0] retire_want,
+    input logic                      retire_pick,
+    input out_index_t                retire_entry
 );
 
   // Reset edges seen so far. Checker state starts from its initial value
@@ -238,6 +256,76 @@ module sfx_out_tracker_chk
   assert property (@(posedge clk) !rst_n && reset_edges != 0 |-> !fab_rsp_out_valid && !fab_dat_out_valid && !link_req_valid && !link_rsp_valid &&
       !link_dat_valid)
   else $error("tracker output valid during reset");
+
+  // PICK FAIRNESS
+  // A pick may pass over an entry that waits for it at most ENTRIES - 1
+  // times, which is what a round-robin pick gives.
+  localparam int PICKS = 6;
+
+  logic [ENTRIES-1:0] pick_want[PICKS];
+  logic pick_valid[PICKS];
+  out_index_t pick_entry[PICKS];
+  logic [7:0] passed[PICKS][ENTRIES];
+  logic [PICKS-1:0] pick_fair;
+
+  always_comb begin
+    pick_want[0]  = link_req_want;
+    pick_valid[0] = link_req_pick;
+    pick_entry[0] = link_req_entry;
+    pick_want[1]  = link_rsp_want;
+    pick_valid[1] = link_rsp_pick;
+    pick_entry[1] = link_rsp_entry;
+    pick_want[2]  = fab_rsp_want;
+    pick_valid[2] = fab_rsp_pick;
+    pick_entry[2] = fab_rsp_entry;
+    pick_want[3]  = fab_dat_want;
+    pick_valid[3] = fab_dat_pick;
+    pick_entry[3] = fab_dat_entry;
+    pick_want[4]  = link_dat_want;
+    pick_valid[4] = link_dat_pick;
+    pick_entry[4] = link_dat_entry;
+    pick_want[5]  = retire_want;
+    pick_valid[5] = retire_pick;
+    pick_entry[5] = retire_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PICKS; p++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!rst_n || !pick_want[p][e] || (pick_valid[p] && pick_entry[p] == OUT_INDEX_W'(e))) begin
+          passed[p][e] <= '0;
+        end else if (pick_valid[p] && passed[p][e] != '1) begin
+          passed[p][e] <= passed[p][e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PICKS; p++) begin
+      pick_fair[p] = 1'b1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (int'(passed[p][e]) >= ENTRIES) pick_fair[p] = 1'b0;
+      end
+    end
+  end
+
+  function automatic string pick_name(int p);
+    case (p)
+      0: return "link request";
+      1: return "link response";
+      2: return "fabric response";
+      3: return "fabric data";
+      4: return "link data";
+      default: return "retire";
+    endcase
+  endfunction
+
+  for (genvar p = 0; p < PICKS; p++) begin : g_pick
+    a_pick_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) pick_fair[p])
+    else $error("%s pick passed over a waiting entry %0d times", pick_name(p), ENTRIES);
+  end
 
   // CROSSING SNOOPS
   logic crosses_read;

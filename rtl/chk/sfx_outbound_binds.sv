@@ -33,7 +33,25 @@ bind sfx_out_tracker sfx_out_tracker_chk #(
     .wb_fifo_push     (wb_push_valid),
     .wb_fifo_count    (u_datapath.wb_count),
     .search_valid     (search.req_valid),
-    .search_addr      (search.req_addr)
+    .search_addr      (search.req_addr),
+    .link_req_want    (u_send.want_link_req),
+    .link_req_pick    (u_send.link_req_pick_valid),
+    .link_req_entry   (u_send.link_req_pick_entry),
+    .link_rsp_want    (u_send.want_link_rsp),
+    .link_rsp_pick    (u_send.link_rsp_pick_valid),
+    .link_rsp_entry   (u_send.link_rsp_pick_entry),
+    .fab_rsp_want     (u_send.want_fab_rsp),
+    .fab_rsp_pick     (u_send.fab_rsp_pick_valid),
+    .fab_rsp_entry    (u_send.fab_rsp_pick_entry),
+    .fab_dat_want     (u_datapath.fab_want),
+    .fab_dat_pick     (u_datapath.fab_pick),
+    .fab_dat_entry    (u_datapath.fab_pick_entry),
+    .link_dat_want    (u_datapath.link_want),
+    .link_dat_pick    (u_datapath.link_pick),
+    .link_dat_entry   (u_datapath.link_pick_entry),
+    .retire_want      (retire_want),
+    .retire_pick      (retire_first[OUT_INDEX_W]),
+    .retire_entry     (retire_pick)
 );
 
 bind sfx_fabric_port sfx_fabric_port_chk u_fabric_port_chk (
