@@ -52,6 +52,14 @@ module tb_out_tracker;
   bit gating_mode;
   bit trace;
   int directed_mode;  // 0 random, 1 same cycle, 2 cycle before, 3 hand-over
+  int fair_class = -1;  // egress class with one credit, returned fair_return cycles after each use
+  int fair_return = 32;
+  int fair_due[$];
+  int deliver_bound = -1;  // last home beat to last beat at the requester
+  int drain_bound = -1;  // link death to completion of a request open then
+  bit fresh_after_death;  // new requests after the link death go to lines not used before
+  int deliver_wait_max = 0;
+  int drain_max = 0;
 
   // ---------------------------------------------------------------------------
   // DUT SIGNALS
@@ -500,6 +508,10 @@ module tb_out_tracker;
     outstanding.delete(x.requester * MAX_TXN + x.txn);
   endfunction
 
+  function automatic void complete_txn(txn_c x);
+    if (x.complete_cycle < 0) x.complete_cycle = cycle;
+  endfunction
+
   function automatic txn_c line_front(line_addr_t addr);
     if (!lines.exists(addr)) return null;
     if (lines[addr].queue.size() == 0) return null;
@@ -613,6 +625,8 @@ module tb_out_tracker;
     end
     if (chance(p_unmapped)) begin
       addr = block_line(chance(50) ? 5 : 9, rand_range(0, 99));
+    end else if (dead && fresh_after_death) begin
+      addr = block_line(2, r * 1024 + (ops - work_left[r]));
     end else if (distinct_lines) begin
       addr = block_line(0, r * 1024 + (ops - work_left[r]));
     end else begin
@@ -662,8 +676,13 @@ module tb_out_tracker;
     unit_ingress_checks();
     for (int c = 0; c < CLASSES; c++) begin
       bit pulse;
-      pulse = egress_owed[c] > 0 && !chance(backpressure) &&
-          !(c == starve_class && cycle >= starve_from && cycle < starve_to);
+      if (c == fair_class) begin
+        pulse = egress_owed[c] > 0 && fair_due.size() > 0 && fair_due[0] <= cycle;
+        if (pulse) void'(fair_due.pop_front());
+      end else begin
+        pulse = egress_owed[c] > 0 && !chance(backpressure) &&
+            !(c == starve_class && cycle >= starve_from && cycle < starve_to);
+      end
       if (pulse) begin
         egress_owed[c]--;
         egress_granted[c]++;
@@ -824,16 +843,19 @@ module tb_out_tracker;
         if (x.port_error) begin
           if (x.arrived) fail("error completion after arrival");
           port_errors++;
+          complete_txn(x);
           finish_txn(x);
         end else if ((isolated_mode || dead) && !x.link_issued && !x.wb_go) begin
           // a request not yet sent over a dead link, or any request of an
           // isolated bridge
           activate(x, "ErrComp");
           end_txn(x);
+          complete_txn(x);
           finish_txn(x);
         end else if (x.op != FREQ_WB && x.home_error) begin
           home_errors++;
           end_txn(x);
+          complete_txn(x);
           finish_txn(x);
         end else begin
           fail($sformatf("unexpected ErrComp for txn %0d", x.id));
@@ -843,6 +865,7 @@ module tb_out_tracker;
         if (x.op != FREQ_WB || x.wb_go) fail($sformatf("unexpected WbGo for txn %0d", x.id));
         activate(x, "WbGo");
         x.wb_go = 1'b1;
+        complete_txn(x);
         agent_writeback(x);
       end
       default: fail($sformatf("unexpected response %s", rsp.op.name()));
@@ -925,6 +948,16 @@ module tb_out_tracker;
       end
     end
     if (x.beats_seen == 2'b11) begin
+      complete_txn(x);
+      if (x.home_data_cycle >= 0 && !x.delivered_error) begin
+        int wait_cycles;
+        wait_cycles = cycle - x.home_data_cycle;
+        if (wait_cycles > deliver_wait_max) deliver_wait_max = wait_cycles;
+        if (deliver_bound >= 0 && wait_cycles > deliver_bound) begin
+          fail($sformatf("txn %0d: data delivered %0d cycles after the home sent it, bound %0d",
+                         x.id, wait_cycles, deliver_bound));
+        end
+      end
       x.entry = int'(dat.home_tag[5:0]);
       if (x.delivered_error) poisoned++;
       if (hold_compack[x.requester]) held_compacks.push_back(x);
@@ -1340,6 +1373,7 @@ module tb_out_tracker;
       ls_ot_dat.valid <= 1'b1;
       ls_ot_dat.data  <= item.dat;
       if (item.dat.beat) begin
+        item.owner.home_data_cycle = cycle;
         item.owner.home_replied = 1'b1;
         item.owner.home_poison  = item.owner.grant == GRANT_ERR;
       end
@@ -1627,6 +1661,7 @@ module tb_out_tracker;
   function automatic void egress_take(int c);
     egress_received[c]++;
     egress_owed[c]++;
+    if (c == fair_class) fair_due.push_back(cycle + fair_return);
     if (egress_received[c] > egress_granted[c])
       fail($sformatf("egress class %0d sent without a credit", c));
     if (starve_class >= 0 && cycle >= starve_from && cycle < starve_to) class_in_window[c]++;
@@ -1922,6 +1957,11 @@ module tb_out_tracker;
     void'($value$plusargs("starve_from=%d", starve_from));
     void'($value$plusargs("starve_to=%d", starve_to));
     void'($value$plusargs("units_until=%d", units_until));
+    void'($value$plusargs("fair_class=%d", fair_class));
+    void'($value$plusargs("fair_return=%d", fair_return));
+    void'($value$plusargs("deliver_bound=%d", deliver_bound));
+    void'($value$plusargs("drain_bound=%d", drain_bound));
+    fresh_after_death = $test$plusargs("fresh_after_death");
     void'($urandom(seed));
 
     fab_req_in_valid = 1'b0;
@@ -1946,7 +1986,8 @@ module tb_out_tracker;
     link_usable = isolated_mode ? 1'b0 : 1'b1;
     cfg.isolated = isolated_mode;
     cfg.rotate_quantum = 16'(quantum);
-    for (int c = 0; c < CLASSES; c++) egress_owed[c] = 4;
+    for (int c = 0; c < CLASSES; c++) egress_owed[c] = (c == fair_class) ? 1 : 4;
+    if (fair_class >= 0) fair_due.push_back(0);
     fab_snp_in_valid = 1'b0;
     fab_snp_in = '0;
     fab_req_out_credit = 1'b0;
@@ -2158,6 +2199,35 @@ module tb_out_tracker;
       fail($sformatf("%0d stray messages sent, %0d logged", strays_sent, stray_events));
     end
     if (u_out_tracker.u_alloc.free_count != OUT_ENTRIES) fail("tracker entries still in use");
+
+    // FAIRNESS BOUNDS
+    if (deliver_bound >= 0) begin
+      $display("STATS longest data wait %0d cycles, bound %0d", deliver_wait_max, deliver_bound);
+      if (deliver_wait_max == 0) fail("no read data delivered");
+    end
+    if (drain_bound >= 0) begin
+      int open_at_death;
+      open_at_death = 0;
+      if (dead_cycle < 0) fail("the link did not die");
+      foreach (all_txns[i]) begin
+        txn_c x;
+        x = all_txns[i];
+        if (x.issue_cycle <= dead_cycle && !x.port_error &&
+            (x.complete_cycle < 0 || x.complete_cycle > dead_cycle)) begin
+          open_at_death++;
+          if (x.complete_cycle < 0) begin
+            fail($sformatf("txn %0d open at the link death never completed", x.id));
+          end else if (x.complete_cycle - dead_cycle > drain_max) begin
+            drain_max = x.complete_cycle - dead_cycle;
+          end
+        end
+      end
+      $display("STATS open at the link death %0d, last completed %0d cycles after it, bound %0d",
+               open_at_death, drain_max, drain_bound);
+      if (open_at_death == 0) fail("no request open at the link death");
+      if (drain_max > drain_bound) fail($sformatf("drain took %0d cycles, bound %0d", drain_max,
+                                                  drain_bound));
+    end
 
     $display(
         "STATS cycles=%0d txns=%0d reads=%0d writebacks=%0d port_errors=%0d poisoned=%0d home_errors=%0d",

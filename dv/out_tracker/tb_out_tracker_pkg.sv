@@ -12,6 +12,8 @@ package tb_out_tracker_pkg;
     bit port_error;  // unmapped or local, answered by the port
     int issue_cycle;
     int done_cycle = -1;
+    int complete_cycle = -1;  // last data beat, error completion or WbGo at the requester
+    int home_data_cycle = -1;  // last data beat sent by the home
 
     // arrival and activation at the tracker
     bit arrived;
