@@ -96,7 +96,6 @@ module sfx_export_answer
       side.job_header.dst = data_ctx.home_node;
       side.job_header.src = NODE_BRIDGE;
       side.job_header.tag = data_ctx.home_tag;
-      side.job_header.home_tag = data_ctx.home_tag;
       side.job_header.state = (|data_ctx.left) ? 2'(SNPST_S) : 2'(SNPST_I);
       side.job_header.addr = data_ctx.addr;
       side.job_owner = {1'b0, side.data_sel[CTX_W-1:0]};

@@ -295,14 +295,13 @@ module sfx_export_evict
   assign wb_req       = req_out_q;
 
   always_comb begin
-    job_valid           = job_found;
-    job_header          = '0;
-    job_header.op       = (entry_q[job_index].state == EV_CANCEL) ? FDAT_WB_CANCEL : FDAT_WB_DATA;
-    job_header.dst      = entry_q[job_index].home_node;
-    job_header.src      = NODE_BRIDGE;
-    job_header.tag      = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
-    job_header.home_tag = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
-    job_header.addr     = entry_q[job_index].addr;
+    job_valid       = job_found;
+    job_header      = '0;
+    job_header.op   = (entry_q[job_index].state == EV_CANCEL) ? FDAT_WB_CANCEL : FDAT_WB_DATA;
+    job_header.dst  = entry_q[job_index].home_node;
+    job_header.src  = NODE_BRIDGE;
+    job_header.tag  = HOME_TAG_W'({TAG_EVICT, ENTRY_W'(job_index)});
+    job_header.addr = entry_q[job_index].addr;
     if (owed_job[job_index]) begin
       job_header.op   = FDAT_WB_CANCEL;
       job_header.dst  = owed_home_q[job_index];

@@ -145,14 +145,13 @@ module sfx_in_send
     fab_job.data.state    = '0;
     fab_job.data.dst      = fab_job_entry.home_node;
     fab_job.data.tag      = HOME_TAG_W'({TAG_IN, ENTRY_W'(fab_job_sel[IN_INDEX_W-1:0])});
-    fab_job.data.home_tag = HOME_TAG_W'({TAG_IN, ENTRY_W'(fab_job_sel[IN_INDEX_W-1:0])});
+    fab_job.data.home_tag = '0;
     unique case (fab_job_entry.state)
       RQ_RD_FWD: begin
-        fab_job.data.op       = FDAT_SNP_DATA;
-        fab_job.data.dst      = fab_job_entry.snoop_home;
-        fab_job.data.tag      = fab_job_entry.snoop_home_tag;
-        fab_job.data.home_tag = fab_job_entry.snoop_home_tag;
-        fab_job.data.state    = fab_job_entry.snoop_state;
+        fab_job.data.op    = FDAT_SNP_DATA;
+        fab_job.data.dst   = fab_job_entry.snoop_home;
+        fab_job.data.tag   = fab_job_entry.snoop_home_tag;
+        fab_job.data.state = fab_job_entry.snoop_state;
       end
       RQ_WB_SEND: fab_job.data.op = FDAT_WB_DATA;
       default:    fab_job.data.op = FDAT_WB_CANCEL;

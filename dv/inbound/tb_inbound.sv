@@ -1081,6 +1081,7 @@ module tb_inbound;
   endtask
 
   task automatic home_take_dat(fab_dat_t d, bit from_export);
+    if (d.home_tag != '0) fail($sformatf("%s to the home with home_tag %h, expected zero", d.op.name(), d.home_tag));
     if (d.op == FDAT_SNP_DATA) begin
       int i = htxn_by_tag(d.tag);
       if (i < 0 || htxn[i].step != HS_SNOOP_WAIT) begin
