@@ -72,7 +72,11 @@ module sfx_in_send
     unique case (link_rsp_entry.state)
       RQ_WB_PULL: req_link_msg.op = OP_W'(LRSP_WB_PULL);
       RQ_WB_COMP: req_link_msg.op = OP_W'(LRSP_WB_COMP);
-      default:    req_link_msg.op = OP_W'(LRSP_ERR_COMP);
+      default: begin
+        req_link_msg.op      = OP_W'(LRSP_ERR_COMP);
+        req_link_msg.src_tag = '0;
+        req_link_msg.poison  = 1'b1;
+      end
     endcase
   end
 

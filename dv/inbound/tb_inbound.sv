@@ -818,6 +818,10 @@ module tb_inbound;
   task automatic r_take_rsp(link_msg_t m);
     int e = int'(m.dst_tag.index);
     if (m.socket != REMOTE) fail("link response to a wrong socket");
+    if (m.poison != (m.op inside {OP_W'(LRSP_SNP_POISON), OP_W'(LRSP_ERR_COMP)}))
+      fail($sformatf("link response op %0d with poison %0d", m.op, m.poison));
+    if (m.op == OP_W'(LRSP_ERR_COMP) && m.src_tag != '0)
+      fail($sformatf("LRSP_ERR_COMP with src_tag %h, expected zero", m.src_tag));
     unique case (link_rsp_op_e'(m.op))
       LRSP_SNP_I, LRSP_SNP_S, LRSP_SNP_POISON: begin
         remote_snoop_replies++;
