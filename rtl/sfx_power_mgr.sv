@@ -129,62 +129,53 @@ module sfx_power_mgr
     end
   end
 
-  // With one link every tracker entry waits on it. With several, the
-  // outbound tracker's and the export snoop engine's waits on a link hold
-  // its credits, which the link checks itself, and the inbound tracker's
+  // The outbound tracker's and the export snoop engine's waits on a link
+  // hold its credits, which the link checks itself. The inbound tracker's
   // waits are the peer's requests and snoops whose credits it has not yet
-  // returned, counted here by socket.
+  // returned, counted here by link. An entry that only waits raises no group
+  // clock request, so the count is kept in the one-link build as well.
   localparam int HELD_W = 8;
 
-  if (LINKS == 1) begin : g_one_link
-    logic entries_active;
+  logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
+  logic [LINKS-1:0] held_gain_req;
+  logic [LINKS-1:0] held_gain_snp;
+  logic [LINKS-1:0] held_drop_req;
+  logic [LINKS-1:0] held_drop_snp;
+  logic entries_active;
 
-    assign entries_active = ot_group_req != '0 || it_group_req != '0;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        link_hold <= '0;
-      end else begin
-        link_hold <= entries_active;
+  always_comb begin
+    for (int l = 0; l < LINKS; l++) begin
+      held_gain_req[l] = req_taken && link_of(cfg.socket_id, req_socket) == l;
+      held_gain_snp[l] = snp_taken && link_of(cfg.socket_id, snp_socket) == l;
+      held_drop_req[l] = 1'b0;
+      held_drop_snp[l] = 1'b0;
+      for (int s = 0; s < SOCKETS; s++) begin
+        if (socket_t'(s) != cfg.socket_id && link_of(cfg.socket_id, socket_t'(s)) == l) begin
+          held_drop_req[l] = req_credit_return[s];
+          held_drop_snp[l] = snp_credit_return[s];
+        end
       end
     end
-  end else begin : g_per_link
-    logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
-    logic [LINKS-1:0] held_gain_req;
-    logic [LINKS-1:0] held_gain_snp;
-    logic [LINKS-1:0] held_drop_req;
-    logic [LINKS-1:0] held_drop_snp;
+  end
 
-    always_comb begin
+  // With one link every tracker event concerns it, so the group clock
+  // requests hold it too.
+  assign entries_active = LINKS == 1 && (ot_group_req != '0 || it_group_req != '0);
+
+  // A REQ and a SNP of one socket can be taken in the same cycle, and their
+  // credits can return in the same cycle, so each is counted on its own.
+  // Counting the pair once on the way in would wrap the count below zero.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_hold <= '0;
       for (int l = 0; l < LINKS; l++) begin
-        held_gain_req[l] = req_taken && link_of(cfg.socket_id, req_socket) == l;
-        held_gain_snp[l] = snp_taken && link_of(cfg.socket_id, snp_socket) == l;
-        held_drop_req[l] = 1'b0;
-        held_drop_snp[l] = 1'b0;
-        for (int s = 0; s < SOCKETS; s++) begin
-          if (socket_t'(s) != cfg.socket_id && link_of(cfg.socket_id, socket_t'(s)) == l) begin
-            held_drop_req[l] = req_credit_return[s];
-            held_drop_snp[l] = snp_credit_return[s];
-          end
-        end
+        held[l] <= '0;
       end
-    end
-
-    // A REQ and a SNP of one socket can be taken in the same cycle, and their
-    // credits can return in the same cycle, so each is counted on its own.
-    // Counting the pair once on the way in would wrap the count below zero.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        link_hold <= '0;
-        for (int l = 0; l < LINKS; l++) begin
-          held[l] <= '0;
-        end
-      end else begin
-        for (int l = 0; l < LINKS; l++) begin
-          held[l] <= held[l] + HELD_W'(held_gain_req[l]) + HELD_W'(held_gain_snp[l]) -
-              HELD_W'(held_drop_req[l]) - HELD_W'(held_drop_snp[l]);
-          link_hold[l] <= held[l] != '0 || held_gain_req[l] || held_gain_snp[l];
-        end
+    end else begin
+      for (int l = 0; l < LINKS; l++) begin
+        held[l] <= held[l] + HELD_W'(held_gain_req[l]) + HELD_W'(held_gain_snp[l]) -
+            HELD_W'(held_drop_req[l]) - HELD_W'(held_drop_snp[l]);
+        link_hold[l] <= held[l] != '0 || held_gain_req[l] || held_gain_snp[l] || entries_active;
       end
     end
   end

@@ -47,5 +47,10 @@ bind sfx_power_mgr sfx_power_mgr_chk #(
     .rst_n        (rst_n),
     .way_empty    (way_empty),
     .way_retain_in(way_retain_in),
-    .link_pm      (link_pm)
+    .link_pm      (link_pm),
+    .held         (held),
+    .held_gain_req(held_gain_req),
+    .held_gain_snp(held_gain_snp),
+    .held_drop_req(held_drop_req),
+    .held_drop_snp(held_drop_snp)
 );
