@@ -584,8 +584,7 @@ check the protocol with the changes. The pipeline case and
 ``model_owed_cancel_held`` are rerun by ``make model`` without their change. The
 other protocol cases were found while the model was built or reduced, and their
 traces are kept here. Each case names the directed test that it becomes, and
-all seven are written. The first six pass in ``make test``, and
-``sys/model_owed_cancel_held`` is a known failure (below).
+all seven are written and pass in ``make test``.
 ``sys/model_victim_before_lookup`` and ``sys/model_self_snoop_own_eviction`` run
 on duo with two caching agents of one socket, where the trace names quad or two
 requesting sockets, and the eviction is seen to come before the lookup.
@@ -735,18 +734,15 @@ entry, which holds B's data. Entry 0's read completes, the home agent takes the
 cancel, and the eviction of B writes back and frees the entry for C.
 
 The test builds the same situation with every eviction entry of the duo
-build. Four reads have their self-snoops held at H while evictions of their
-lines send WbReqs that wait behind them and take the fabric's four WB credits.
-Dirty evictions of a fifth set take the other entries and wait for a credit,
-and further reads of that set wait for an entry. The self-snoops are then
-released one at a time, and every read must complete with the four WbCancels
-taken by the home agent. Until the first released read completes, no read of
-the fifth set may complete, because every free entry owes a cancel for another
-line and no WB credit is left.
+build. H's fabric stops returning WB credits, so four WbReqs of lines whose
+self-snoops are held at H take all four credits while they wait behind the
+proxy reads. Dirty evictions of a fifth set take the other entries and wait for
+a credit, and further reads of that set wait for an entry. The self-snoops are
+then released one at a time. After each release no read of the fifth set may
+complete until the home agent has taken that line's WbCancel, and at the end
+every read completes with the four WbCancels taken.
 
-The test fails on the RTL and is listed as known. A read of the fifth set
-completes before the first released read, so the RTL gives an entry that owes a
-WbCancel to a lookup of another line. Every read still completes in the test,
-which by our reading means that the released read looked up first. The cycle of the trace closes
-when the waiting read looks up after the other one, as it does in the model
-while the way is pinned.
+On the RTL without the rule, a read of the fifth set completed before the home
+agent took the first WbCancel, and the first released read then never
+completed, so the hang watchdog ended the test. That is the cycle of the
+trace. With the rule the test passes.

@@ -15,11 +15,20 @@ module sfx_export_evict
     input  logic                                 create_valid,
     input  line_addr_t                           create_addr,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  filter_entry_t                        create_entry,  // presence only
+    input  filter_entry_t                        create_entry,     // presence only
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                 create_reserved,  // lookup of an owed line
+    input  logic          [   EVICT_INDEX_W-1:0] reserved_index,
     output logic                                 free_found,
     output logic          [   EVICT_INDEX_W-1:0] free_index,
     output logic          [EVICTION_ENTRIES-1:0] free_vec,
+
+    // FREE ENTRIES BY WHAT THEY OWE
+    input logic [EVICTION_ENTRIES-1:0] reserved,  // kept for a lookup in flight
+    output logic [EVICTION_ENTRIES-1:0] free_clear,  // free, owing nothing
+    output logic [EVICTION_ENTRIES-1:0] free_owing,  // free, owing a WbCancel
+    output logic [EVICTION_ENTRIES-1:0] owing,
+    output line_addr_t owed_line[EVICTION_ENTRIES],
 
     // LINE SEARCH
     output logic [EVICTION_ENTRIES-1:0] active,
@@ -109,8 +118,11 @@ module sfx_export_evict
   // An entry whose data was lent while its WbReq waits at the home frees
   // before WbGo and keeps only the WbCancel it owes. That WbGo can wait for a
   // proxy read of the line, whose self-snoop can need an eviction entry for its
-  // lookup. A new eviction in the entry sends no WbReq until the cancel is out,
-  // because both would carry the same tag.
+  // lookup, so such an entry takes only the victim of a lookup of its owed
+  // line. A victim of another line would hold its dirty data until the cancel
+  // and could take the last entry that the proxy read needs. A new eviction
+  // in the entry sends no WbReq until the cancel is out, because both would
+  // carry the same tag.
   logic       [EVICTION_ENTRIES-1:0] owed_q;
   logic       [EVICTION_ENTRIES-1:0] owed_go_q;
   logic       [EVICTION_ENTRIES-1:0] owed_busy_q;
@@ -165,13 +177,20 @@ module sfx_export_evict
     return (|upper) ? lowest_entry(upper) : lowest_entry(vec);
   endfunction
 
+  logic                     clear_found;
+  logic [EVICT_INDEX_W-1:0] clear_index;
+
   always_comb begin
-    free_found = 1'b0;
-    free_index = '0;
-    done_found = 1'b0;
-    done_index = '0;
+    clear_found = 1'b0;
+    clear_index = '0;
+    done_found  = 1'b0;
+    done_index  = '0;
     for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
       free_vec[v] = entry_q[v].state == EV_FREE;
+      free_clear[v] = entry_q[v].state == EV_FREE && !owed_q[v] && !reserved[v];
+      free_owing[v] = entry_q[v].state == EV_FREE && owed_q[v] && !reserved[v];
+      owing[v] = owed_q[v];
+      owed_line[v] = owed_addr_q[v];
       active[v] = entry_q[v].state != EV_FREE;
       addr[v] = entry_q[v].addr;
       answered[v] = entry_q[v].state != EV_FREE && entry_q[v].state != EV_SNOOP;
@@ -185,9 +204,9 @@ module sfx_export_evict
       req_want[v] = entry_q[v].state == EV_WB_REQ &&
                     (!entry_q[v].taken || entry_q[v].req_offered) && !owed_q[v] && !req_held[v];
       job_want[v] = entry_q[v].state == EV_WB_DATA || entry_q[v].state == EV_CANCEL || owed_job[v];
-      if (entry_q[v].state == EV_FREE) begin
-        free_found = 1'b1;
-        free_index = EVICT_INDEX_W'(v);
+      if (free_clear[v]) begin
+        clear_found = 1'b1;
+        clear_index = EVICT_INDEX_W'(v);
       end
       if (entry_q[v].state == EV_DONE) begin
         done_found = 1'b1;
@@ -195,6 +214,11 @@ module sfx_export_evict
       end
     end
   end
+
+  // A victim of a lookup of an owed line goes to the entry kept for it, every
+  // other victim to the lowest entry that owes nothing.
+  assign free_found                 = create_reserved || clear_found;
+  assign free_index                 = create_reserved ? reserved_index : clear_index;
 
   assign {snoop_found, snoop_index} = rotate_entry(snoop_want, snoop_pointer_q);
   assign {req_found, req_index}     = rotate_entry(req_want, req_pointer_q);

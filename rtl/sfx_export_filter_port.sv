@@ -20,14 +20,16 @@ module sfx_export_filter_port
   // ROOM FOR VICTIMS
   // ---------------------------------------------------------------------------
   logic                      lookup_room;  // an eviction entry is kept for every lookup in flight
-  logic [LOOKUP_COUNT_W-1:0] lookups_q;
+  logic [LOOKUP_COUNT_W-1:0] lookups_q;  // lookups in flight that take an entry owing nothing
   logic [   EVICT_INDEX_W:0] evict_free_count;
   logic                      rsp_lookup;
+  logic                      rsp_reserved;  // the lookup of an owed line has answered
+  logic                      req_owing_q;  // the held lookup has an owing entry kept
 
   always_comb begin
     evict_free_count = '0;
     for (int v = 0; v < EVICTION_ENTRIES; v++) begin
-      evict_free_count = evict_free_count + (EVICT_INDEX_W + 1)'(side.evict_free[v]);
+      evict_free_count = evict_free_count + (EVICT_INDEX_W + 1)'(side.evict_free_clear[v]);
     end
   end
 
@@ -35,8 +37,8 @@ module sfx_export_filter_port
     if (!rst_n) begin
       lookups_q <= '0;
     end else begin
-      lookups_q <= lookups_q + LOOKUP_COUNT_W'(side.accept && side.lookup) -
-                   LOOKUP_COUNT_W'(rsp_lookup);
+      lookups_q <= lookups_q + LOOKUP_COUNT_W'(side.accept && side.lookup && !req_owing_q) -
+                   LOOKUP_COUNT_W'(rsp_lookup && !rsp_reserved);
     end
   end
 
@@ -48,23 +50,27 @@ module sfx_export_filter_port
   // held one out of the next pick, so a request can follow every cycle.
   // a selected context is read field by field, so some bits stay unused
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                             pick_ctx;
+  ctx_t                              pick_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  ctx_sel_t                         pick_sel;
-  logic                             pick_write;
-  logic                             pick_lookup;
-  logic                             fresh;
-  logic                             fresh_lookup;
-  logic                             load;
+  ctx_sel_t                          pick_sel;
+  logic                              pick_write;
+  logic                              pick_lookup;
+  logic                              fresh;
+  logic                              fresh_lookup;
+  logic                              load;
 
-  logic                             req_valid_q;
-  logic                             req_write_q;
-  logic                             req_lookup_q;
-  logic          [       CTX_W-1:0] req_ctx_q;
-  line_addr_t                       req_addr_q;
-  logic          [FILTER_WAY_W-1:0] req_way_q;
-  logic          [       PIN_W-1:0] req_pin_q;
-  filter_entry_t                    req_entry_q;
+  logic                              pick_owing;
+  logic                              owing_found;
+  logic          [EVICT_INDEX_W-1:0] owing_index;
+
+  logic                              req_valid_q;
+  logic                              req_write_q;
+  logic                              req_lookup_q;
+  logic          [        CTX_W-1:0] req_ctx_q;
+  line_addr_t                        req_addr_q;
+  logic          [ FILTER_WAY_W-1:0] req_way_q;
+  logic          [        PIN_W-1:0] req_pin_q;
+  filter_entry_t                     req_entry_q;
 
   function automatic logic [PIN_W-1:0] pin_of(logic [CTX_W-1:0] c);
     return (c < CTX_W'(IN_ENTRIES)) ? PIN_W'(PIN_IN_BASE) + PIN_W'(c) :
@@ -73,7 +79,8 @@ module sfx_export_filter_port
 
   // the held lookup counts as in flight
   assign lookup_room = evict_free_count >
-      (EVICT_INDEX_W + 1)'(lookups_q) + (EVICT_INDEX_W + 1)'(req_valid_q && req_lookup_q);
+      (EVICT_INDEX_W + 1)'(lookups_q) +
+      (EVICT_INDEX_W + 1)'(req_valid_q && req_lookup_q && !req_owing_q);
 
   assign pick_write = side.write_sel[CTX_W];
   assign pick_sel = pick_write ? side.write_sel : side.lookup_sel;
@@ -84,7 +91,25 @@ module sfx_export_filter_port
   // looking it up. A hit or an eviction of its own line needs no new entry, and
   // evictions that wait for WbGo of lines held by proxy reads are then freed by
   // those reads' self-snoops.
-  assign pick_lookup = !pick_write && pick_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES) && lookup_room;
+  assign pick_lookup = !pick_write && pick_sel[CTX_W-1:0] < CTX_W'(IN_ENTRIES) &&
+                       (lookup_room || owing_found);
+
+  // OWED LINES
+  // Without room, a self-snoop of a line that a free entry owes a WbCancel
+  // for looks up with that entry kept for its victim. The cancel waits for
+  // this snoop's proxy read, so no other lookup may take the entry.
+  always_comb begin
+    owing_found = 1'b0;
+    owing_index = '0;
+    for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
+      if (side.evict_free_owing[v] && side.evict_owed_line[v] == pick_ctx.addr) begin
+        owing_found = 1'b1;
+        owing_index = EVICT_INDEX_W'(v);
+      end
+    end
+  end
+
+  assign pick_owing = pick_lookup && !lookup_room;
 
   // A snoop accepted while nothing else waits for the port goes to the
   // filter in the cycle after its acceptance, which saves the pick cycle on
@@ -104,6 +129,7 @@ module sfx_export_filter_port
     if (load) begin
       req_write_q             <= pick_write;
       req_lookup_q            <= pick_lookup;
+      req_owing_q             <= pick_owing;
       req_ctx_q               <= pick_sel[CTX_W-1:0];
       req_addr_q              <= pick_ctx.addr;
       req_way_q               <= pick_ctx.way;
@@ -118,6 +144,7 @@ module sfx_export_filter_port
       if (fresh) begin
         req_write_q  <= 1'b0;
         req_lookup_q <= fresh_lookup;
+        req_owing_q  <= 1'b0;
         req_ctx_q    <= side.fresh_sel[CTX_W-1:0];
         req_addr_q   <= side.fresh_addr;
         req_way_q    <= '0;
@@ -125,6 +152,27 @@ module sfx_export_filter_port
       end
     end
   end
+
+  // One entry per owed line is kept from the pick to the lookup's answer.
+  logic [EVICTION_ENTRIES-1:0] reserved_q;
+  logic [           CTX_W-1:0] reserved_ctx_q     [EVICTION_ENTRIES];
+  logic [EVICTION_ENTRIES-1:0] reserved_rsp;
+  logic [   EVICT_INDEX_W-1:0] reserved_rsp_index;
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
+      if (!rst_n) begin
+        reserved_q[v] <= 1'b0;
+      end else if (load && pick_sel[CTX_W] && pick_owing && owing_index == EVICT_INDEX_W'(v)) begin
+        reserved_q[v]     <= 1'b1;
+        reserved_ctx_q[v] <= pick_sel[CTX_W-1:0];
+      end else if (reserved_rsp[v]) begin
+        reserved_q[v] <= 1'b0;
+      end
+    end
+  end
+
+  assign side.evict_reserved = reserved_q;
 
   assign side.sel    = {req_valid_q, req_ctx_q};
   assign side.write  = req_write_q;
@@ -221,7 +269,22 @@ module sfx_export_filter_port
   // writeback checks of the inbound tracker answer on the same pin slots
   assign rsp_lookup = rsp_mine_q && rsp_self_q &&
       ctx.ctx[rsp_ctx_q].state == CX_FILTER_WAIT && !ctx.ctx[rsp_ctx_q].checked;
+
+  // the answer of a lookup with a kept entry ends its reservation
+  always_comb begin
+    reserved_rsp_index = '0;
+    for (int v = EVICTION_ENTRIES - 1; v >= 0; v--) begin
+      reserved_rsp[v] = rsp_lookup && reserved_q[v] && reserved_ctx_q[v] == rsp_ctx_q;
+      if (reserved_rsp[v]) begin
+        reserved_rsp_index = EVICT_INDEX_W'(v);
+      end
+    end
+  end
+
+  assign rsp_reserved = |reserved_rsp;
   assign side.evict_create = rsp_mine_q && rsp_self_q && victim_valid_q;
+  assign side.create_reserved = rsp_reserved;
+  assign side.create_reserved_index = reserved_rsp_index;
   assign side.rsp_holders = (rsp_hit_q && rsp_entry_q.valid) ? rsp_entry_q.presence : '0;
 
 endmodule

@@ -12,7 +12,9 @@ interface sfx_export_filter_side_if #(
   ctx_sel_t write_sel;
   ctx_sel_t fresh_sel;  // snoop accepted this cycle for the filter
   line_addr_t fresh_addr;
-  logic [EVICTION_ENTRIES-1:0] evict_free;
+  logic [EVICTION_ENTRIES-1:0] evict_free_clear;
+  logic [EVICTION_ENTRIES-1:0] evict_free_owing;
+  line_addr_t evict_owed_line[EVICTION_ENTRIES];
   logic [EVICTION_ENTRIES-1:0] evict_active;
   logic [EVICTION_ENTRIES-1:0] evict_lent;
   line_addr_t evict_addr[EVICTION_ENTRIES];
@@ -33,6 +35,9 @@ interface sfx_export_filter_side_if #(
   logic [FILTER_WAY_W-1:0] rsp_way;
   filter_entry_t rsp_entry;
   logic evict_create;
+  logic create_reserved;
+  logic [EVICT_INDEX_W-1:0] create_reserved_index;
+  logic [EVICTION_ENTRIES-1:0] evict_reserved;
   line_addr_t victim_addr;
   filter_entry_t victim_entry;
 
@@ -41,7 +46,9 @@ interface sfx_export_filter_side_if #(
       output write_sel,
       output fresh_sel,
       output fresh_addr,
-      output evict_free,
+      output evict_free_clear,
+      output evict_free_owing,
+      output evict_owed_line,
       output evict_active,
       output evict_lent,
       output evict_addr,
@@ -60,6 +67,9 @@ interface sfx_export_filter_side_if #(
       input rsp_way,
       input rsp_entry,
       input evict_create,
+      input create_reserved,
+      input create_reserved_index,
+      input evict_reserved,
       input victim_addr,
       input victim_entry
   );
@@ -69,7 +79,9 @@ interface sfx_export_filter_side_if #(
       input write_sel,
       input fresh_sel,
       input fresh_addr,
-      input evict_free,
+      input evict_free_clear,
+      input evict_free_owing,
+      input evict_owed_line,
       input evict_active,
       input evict_lent,
       input evict_addr,
@@ -88,6 +100,9 @@ interface sfx_export_filter_side_if #(
       output rsp_way,
       output rsp_entry,
       output evict_create,
+      output create_reserved,
+      output create_reserved_index,
+      output evict_reserved,
       output victim_addr,
       output victim_entry
   );

@@ -123,12 +123,16 @@ module sfx_export_snoop
   // EVICTIONS AND DATA
   // ---------------------------------------------------------------------------
   logic                              evict_create;
-  // the free flag is read by the bound checker only
+  logic       [   EVICT_INDEX_W-1:0] evict_free_index;
+  // the free and owing flags are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              evict_free_found;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [   EVICT_INDEX_W-1:0] evict_free_index;
   logic       [EVICTION_ENTRIES-1:0] evict_free_vec;
+  logic       [EVICTION_ENTRIES-1:0] evict_owing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [EVICTION_ENTRIES-1:0] evict_free_clear;
+  logic       [EVICTION_ENTRIES-1:0] evict_free_owing;
+  line_addr_t                        evict_owed_line                 [EVICTION_ENTRIES];
   logic       [EVICTION_ENTRIES-1:0] evict_active;
   line_addr_t                        evict_addr                      [EVICTION_ENTRIES];
   logic       [EVICTION_ENTRIES-1:0] evict_answered;
@@ -185,9 +189,16 @@ module sfx_export_snoop
       .create_valid   (evict_create),
       .create_addr    (filter_side.victim_addr),
       .create_entry   (filter_side.victim_entry),
+      .create_reserved(filter_side.create_reserved),
+      .reserved_index (filter_side.create_reserved_index),
       .free_found     (evict_free_found),
       .free_index     (evict_free_index),
       .free_vec       (evict_free_vec),
+      .reserved       (filter_side.evict_reserved),
+      .free_clear     (evict_free_clear),
+      .free_owing     (evict_free_owing),
+      .owing          (evict_owing),
+      .owed_line      (evict_owed_line),
       .active         (evict_active),
       .addr           (evict_addr),
       .answered       (evict_answered),
@@ -362,7 +373,9 @@ module sfx_export_snoop
   // filter port
   assign filter_side.fresh_sel = {accept_fresh, accept_ctx[CTX_W-1:0]};
   assign filter_side.fresh_addr = fab_snp_in.data.addr;
-  assign filter_side.evict_free = evict_free_vec;
+  assign filter_side.evict_free_clear = evict_free_clear;
+  assign filter_side.evict_free_owing = evict_free_owing;
+  assign filter_side.evict_owed_line = evict_owed_line;
   assign filter_side.evict_active = evict_active;
   assign filter_side.evict_lent = evict_lent;
   assign filter_side.evict_addr = evict_addr;

@@ -244,22 +244,26 @@ task automatic wait_agent_bounded(input int s, input int a, input int limit, inp
 endtask
 
 // Every eviction entry busy while the owed WbCancels wait behind proxy reads.
-// Each read of A_j by Y_j has its self-snoop held at H after the home agent
-// has locked A_j, and the read of B_j evicts A_j from way 0 of set 40 + j, so
-// the eviction's WbReq waits at the home agent behind Y_j. These WbReqs take
-// every WB credit of H's fabric. Reads of new lines in set 60, which holds
-// only dirty lines, then take the other eviction entries with writebacks that
-// wait for a credit, and the last of them find no free entry. Released one by
-// one, each self-snoop takes its line's data and frees the entry, which then
-// owes the WbCancel. The entry must go to Y_j's own lookup, because a read of
-// set 60 that takes it holds its dirty victim until the cancel, and the cancel
-// waits behind Y_j.
+// H's fabric stops returning WB credits, so the four WbReqs of the A lines
+// take every WB credit. Each read of A_j by Y_j has its self-snoop held at H
+// after the home agent has locked A_j, and the read of B_j evicts A_j from
+// way 0 of set 40 + j, so the eviction's WbReq waits at the home agent behind
+// Y_j. Reads of new lines in set 60, which holds only dirty lines, then take
+// the other eviction entries with writebacks that wait for a credit, and the
+// last of them find no free entry. Released one by one, each self-snoop takes
+// its line's data and frees the entry, which then owes the WbCancel. Until the
+// home agent has taken that cancel the entry may go only to Y_j's own lookup,
+// so no read of set 60 may complete in the meantime. A read of set 60 that
+// took the entry would hold its dirty victim until the cancel, and the
+// cancel waits behind Y_j, whose lookup would then find no entry.
 task automatic test_model_owed_cancel_held();
   localparam int FillSet = 60;
   localparam int WaitingReads = 8;
+  localparam int QuietCycles = 1000;
   int owed;
   int waited;
   int waiting;
+  int quiet;
   bit done;
   longint fill_done;
   longint cancels_before;
@@ -280,6 +284,16 @@ task automatic test_model_owed_cancel_held();
   for (int k = 0; k < FILTER_WAYS; k++) script(0, k % 4, 1, set_line(1, FillSet, k));
   run_script("sets full");
   repeat (200) @(posedge clk);
+
+  // WB credits kept by the bridge from here on
+  fabric[1].egress_hold[CLASS_WB] = 1;
+  repeat (20) @(posedge clk);
+  if (fabric[1].egress_held[CLASS_WB] != owed) begin
+    tb_error($sformatf("H's bridge holds %0d WB credits, expected %0d, sequence not reached",
+                       fabric[1].egress_held[CLASS_WB], owed));
+    fabric[1].egress_hold[CLASS_WB] = 0;
+    return;
+  end
 
   // evictions of A_j whose WbReqs wait behind Y_j
   for (int j = 0; j < owed; j++) begin
@@ -312,33 +326,49 @@ task automatic test_model_owed_cancel_held();
   repeat (2000) @(posedge clk);
   waiting = 0;
   for (int a = 8; a < REQUESTERS; a++) waiting += agent(0, a).miss.size() + agent(0, a).script.size();
-  if (waiting == 0) begin
-    tb_error($sformatf("every read of set %0d completed, so an eviction entry was still free, sequence not reached", FillSet));
+  if (waiting <= owed) begin
+    tb_error($sformatf("only %0d reads of set %0d wait, so an eviction entry was still free, sequence not reached",
+                       waiting, FillSet));
+    fabric[1].egress_hold[CLASS_WB] = 0;
+    foreach (line_a[j]) fabric[1].snoop_held.delete(line_a[j]);
     return;
   end
 
-  // Until Y_0 completes, every free entry owes a cancel and the WB credits
-  // stay taken, so no read of set 60 may complete.
+  $display("model_owed_cancel_held: %0d reads of set %0d wait for an eviction entry", waiting, FillSet);
+
+  // Each cancel frees one entry for a read of set 60, whose dirty victim then
+  // waits for a credit. Once those reads are done, Y_j is released, and no
+  // read of set 60 may complete before the home agent has taken A_j's cancel.
   cancels_before = fabric[1].home.cancels;
-  fill_done = misses_done_of(0, 8, 8);
-  fabric[1].snoop_held.delete(line_a[0]);
-  waited = 0;
-  while (agent(0, 4).miss.size() != 0) begin
-    @(posedge clk);
-    if (++waited > tb_cfg::drain_limit) $fatal(1, "read of A_0 not done after %0d cycles", waited);
-    if (misses_done_of(0, 8, 8) != fill_done) begin
-      tb_error($sformatf("a read of set %0d completed before Y_0's read, so it took an entry owing A_0's WbCancel", FillSet));
-      break;
+  for (int j = 0; j < owed; j++) begin
+    quiet = 0;
+    fill_done = misses_done_of(0, 8, 8);
+    while (quiet < QuietCycles) begin
+      @(posedge clk);
+      quiet++;
+      if (misses_done_of(0, 8, 8) != fill_done) begin
+        fill_done = misses_done_of(0, 8, 8);
+        quiet = 0;
+      end
     end
-  end
-  for (int j = 1; j < owed; j++) begin
-    repeat (500) @(posedge clk);
     fabric[1].snoop_held.delete(line_a[j]);
+    waited = 0;
+    while (fabric[1].home.cancels - cancels_before <= j) begin
+      @(posedge clk);
+      if (++waited > tb_cfg::drain_limit) $fatal(1, "A_%0d's WbCancel not taken after %0d cycles", j, waited);
+      if (misses_done_of(0, 8, 8) != fill_done) begin
+        tb_error($sformatf("a read of set %0d completed before the home agent took A_%0d's WbCancel, so it took the entry that owes it",
+                           FillSet, j));
+        fill_done = misses_done_of(0, 8, 8);
+      end
+    end
+    if (agent(0, 4 + j).miss.size() != 0) tb_error($sformatf("A_%0d's WbCancel taken before Y_%0d's read completed", j, j));
   end
+  fabric[1].egress_hold[CLASS_WB] = 0;
   run_script("reads after the owed cancels");
   for (int j = 0; j < owed; j++)
     if (agent(0, 4 + j).state_of(line_a[j]) == ST_I) tb_error($sformatf("Y_%0d does not hold line %h after its read", j, line_a[j]));
-  if (fabric[1].home.cancels - cancels_before < owed)
+  if (fabric[1].home.cancels - cancels_before != owed)
     tb_error($sformatf("the home agent took %0d WbCancels, expected %0d", fabric[1].home.cancels - cancels_before, owed));
   expect_no_errors();
 endtask

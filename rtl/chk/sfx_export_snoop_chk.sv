@@ -1,4 +1,4 @@
-// Checker for sfx_export_snoop: eviction victims, self-snoop contexts, waiters and holder answers.
+// Checker for sfx_export_snoop: eviction victims and entries, self-snoop contexts, waiters and holder answers.
 module sfx_export_snoop_chk
   import sfx_pkg::*;
 #(
@@ -6,25 +6,30 @@ module sfx_export_snoop_chk
     parameter int EVICTION_ENTRIES = EVICT_ENTRIES,
     parameter int LINKS            = 1
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      evict_create,
-    input logic                      evict_free_found,
-    input line_addr_t                victim_addr,
-    input logic       [CONTEXTS-1:0] ctx_busy,
-    input logic       [CONTEXTS-1:0] ctx_pinned,
-    input line_addr_t                ctx_addr        [CONTEXTS],
-    input logic       [CONTEXTS-1:0] ctx_evict_wait,
-    input logic       [         4:0] ctx_evict_index [CONTEXTS],
-    input logic                      accept_self,
-    input logic                      accept_self_ok,
-    input logic                      fab_snp_ready,
-    input logic                      filter_ready,
-    input logic                      isolated,
-    input logic                      link_snp_valid,
-    input logic                      fab_rsp_valid,
-    input logic                      fab_req_valid,
-    input logic                      release_valid,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              evict_create,
+    input logic                              evict_free_found,
+    input logic       [                 4:0] create_index,
+    input logic       [EVICTION_ENTRIES-1:0] evict_free,
+    input logic       [EVICTION_ENTRIES-1:0] evict_owing,
+    input line_addr_t                        evict_owed_line [EVICTION_ENTRIES],
+    input line_addr_t                        lookup_addr,
+    input line_addr_t                        victim_addr,
+    input logic       [        CONTEXTS-1:0] ctx_busy,
+    input logic       [        CONTEXTS-1:0] ctx_pinned,
+    input line_addr_t                        ctx_addr        [        CONTEXTS],
+    input logic       [        CONTEXTS-1:0] ctx_evict_wait,
+    input logic       [                 4:0] ctx_evict_index [        CONTEXTS],
+    input logic                              accept_self,
+    input logic                              accept_self_ok,
+    input logic                              fab_snp_ready,
+    input logic                              filter_ready,
+    input logic                              isolated,
+    input logic                              link_snp_valid,
+    input logic                              fab_rsp_valid,
+    input logic                              fab_req_valid,
+    input logic                              release_valid,
 
     // OUTPUT STREAMS
     input logic             [LINKS-1:0] link_usable,
@@ -84,6 +89,23 @@ module sfx_export_snoop_chk
   a_eviction_entry_kept :
   assert property (@(posedge clk) disable iff (!rst_n) evict_create |-> evict_free_found)
   else $error("sfx_export_snoop_chk: lookup answered with a victim and no eviction entry");
+
+  a_eviction_in_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) evict_create |-> evict_free[create_index])
+  else $error("sfx_export_snoop_chk: eviction created in a busy entry %0d", create_index);
+
+  // An entry that owes a WbCancel takes only the victim of a lookup of the owed line.
+  a_owing_entry_for_owed_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evict_create && evict_owing[create_index] |->
+      lookup_addr == evict_owed_line[create_index])
+  else
+    $error(
+        "sfx_export_snoop_chk: victim of a lookup of line %h put in entry %0d, which owes a WbCancel for %h",
+        lookup_addr,
+        create_index,
+        evict_owed_line[create_index]
+    );
 
   a_self_snoop_context_free :
   assert property (@(posedge clk) disable iff (!rst_n) accept_self |-> accept_self_ok)
@@ -293,6 +315,10 @@ module sfx_export_snoop_chk
   // filter_ready is only used by the bind for the cover below
   c_snoop_before_ready :
   cover property (@(posedge clk) disable iff (!rst_n) !filter_ready && fab_snp_ready);
+
+  // A lookup of an owed line puts its victim in the entry that owes the cancel.
+  c_victim_in_owing_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) evict_create && evict_owing[create_index]);
 
   // A self-snoop for a remote read finds its line under back-invalidation.
   c_read_meets_back_invalidation :
