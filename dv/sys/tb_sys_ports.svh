@@ -80,6 +80,10 @@ task automatic test_ports_err_comp();
     if (agent(0, k).error_done != 1) tb_error($sformatf("agent 0/%0d: request not ended with an error", k));
   if (g_port_rules[1].u_link.accepted[VC_REQ] - requests_before < 8) tb_error("ports_err_comp: the requests did not cross the link");
   apb_write(0, 12'h108 + 12'(16 * 4), 32'h0);
+
+  // an ordinary read after the error completions, checked by the reference model
+  script(0, 0, 0, home_line(1, 24500));
+  run_script("remote read after the error completions");
 endtask
 
 // SNOOP OF AN EXCLUSIVE REMOTE COPY
