@@ -92,7 +92,7 @@ module sfx_link_tx_out
     out_flit = '0;
     out_flit.payload = out_entry.payload;
     if (stage_request) begin
-      out_flit.payload = FLIT_PAYLOAD_W'(ack + SEQ_W'(1));
+      out_flit.payload = FLIT_PAYLOAD_W'(SEQ_W'(ack + SEQ_W'(1)));
     end
     out_flit.trailer.kind_field = out_entry.kind_field;
     out_flit.trailer.ack = ack;
