@@ -105,6 +105,7 @@ module sfx_link
   logic tx_enable;
   logic tx_valid;
   logic lane_on;
+  logic wire_on;  // the PHY takes flits from this end
   logic seq_sent;
   logic seq_seen;
   logic tx_data_first;
@@ -615,12 +616,14 @@ module sfx_link
   // The transmitter learns of the PHY's entry a cycle after phy_pm_ack, so
   // the flit already in its output register is masked here. The PHY carries
   // flits while it is active and during entry, up to its acknowledgement.
+  // A fall of phy_link_up stops the flit in the output register at once.
   assign lane_on = phy_pm_req == PM_ACTIVE ? phy_pm_ack : !phy_pm_ack;
-  assign phy_tx_valid = tx_valid && lane_on;
+  assign wire_on = lane_on && phy_link_up;
+  assign phy_tx_valid = tx_valid && wire_on;
 
   // The link sends a flit in every slot while it is up and active.
   assign count_slot = phy_tx_valid;
-  assign count_data_first = tx_data_first && lane_on;
-  assign count_replayed = tx_replayed && lane_on;
+  assign count_data_first = tx_data_first && wire_on;
+  assign count_replayed = tx_replayed && wire_on;
 
 endmodule
