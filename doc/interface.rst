@@ -669,6 +669,17 @@ was lost are not counted. When a replay would make the count exceed
 ``REPLAY_LIMIT`` (default 8), the transmitter raises a fatal link error instead
 of sending it.
 
+The receiver has a limit of its own, because a peer that has gone fatal sends
+nothing and a receiver with nothing unacknowledged would otherwise ask forever.
+It counts the replay requests it sends while it awaits a replay and restarts
+the count at every flit with a good CRC. When the replay time-out expires after
+``REPLAY_LIMIT`` + 1 requests, the receiver raises a fatal link error
+(ERR_REPLAY_LIMIT) instead of asking again. A live peer sends a flit in every
+slot, so the rule needs (``REPLAY_LIMIT`` + 2) x 128 cycles without a single
+good flit, which bit errors at the rates of the testbenches (2000 ppm of flits)
+never produce. No request is sent in standby or sleep, and none is awaited
+there.
+
 Credit returns in a replayed flit are the original ones. The receiver counts a
 credit only when it accepts the flit in order, so no credit is lost or counted
 twice.
@@ -1238,10 +1249,13 @@ A few cases fall outside these assumptions and have their own rule:
 * A request that is open at its bridge when the link to the line's home
   becomes fatal there completes, with the error of the section on the fatal
   link error, within ``Tdrain`` = (2 x 64 + 16) B + 8 cycles of the error.
-* The far end of a link that failed by the replay limit sees the error only
-  when its own replays run out, within ``Tdetect`` = 9 (112 + 64 F + 2L + 16)
-  cycles for ``REPLAY_LIMIT`` = 8, and its requests then drain within
-  ``Tdrain``.
+* The far end of a link that failed by the replay limit sees the error when
+  its own replays run out or when the replay that it awaits runs past the
+  receiver's limit, within ``Tdetect`` = 9 (112 + 64 F + 2L + 16) cycles for
+  ``REPLAY_LIMIT`` = 8, and its requests then drain within ``Tdrain``. An end
+  whose transmitter has nothing to resend meets the receiver's limit within
+  (``REPLAY_LIMIT`` + 2) x 128 + L + 16 cycles of the error, which is below
+  ``Tdetect``.
 * A request open at a reset of its bridge is ended by the reset. Its
   requester's socket completes it as described in the section on isolation.
 * A request that was open while an agent held its answers, or the fabric its
@@ -1451,8 +1465,8 @@ own next reset.
 Fatal link error and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A replay that would exceed ``REPLAY_LIMIT``, or a fall of ``phy_link_up``
-outside reset, sets ``STATUS.link_fatal`` for that link, logs the error and
+A replay that would exceed ``REPLAY_LIMIT``, an awaited replay that runs past
+the receiver's limit, or a fall of ``phy_link_up`` outside reset, sets ``STATUS.link_fatal`` for that link, logs the error and
 raises the interrupt. The link stops sending, and everything that waits on it is
 drained:
 
@@ -1517,7 +1531,7 @@ log was last cleared is captured with its source and line address.
      - no
    * - ERR_REPLAY_LIMIT
      - 4
-     - a flit would be resent more than ``REPLAY_LIMIT`` times
+     - a flit would be resent more than ``REPLAY_LIMIT`` times, or a receiver's replay requests went unanswered past the limit
      - fatal link error, drain
      - yes
    * - ERR_LINK_DOWN
@@ -1576,7 +1590,7 @@ STATUS                         21:16 link_pm               RO    0              
 CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep
 CTRL                           15:8 group_force_on         RW    0              keep tracker group ``g`` clocked in both trackers
 ROTATE_QUANTUM         0x020   15:0                        RW    1              allocations between pointer advances, 0 acts as 1
-REPLAY_LIMIT           0x024   7:0                         RW    8              resends of one flit before a fatal link error
+REPLAY_LIMIT           0x024   7:0                         RW    8              resends of one flit, and unanswered replay requests, before a fatal link error
 BI_PACK_TIMEOUT        0x028   7:0                         RW    16             cycles a back-invalidation header may wait for packing
 FILTER_WAKE_DELAY      0x02C   7:0                         RW    8              cycles from retention exit of a way to its first write
 STANDBY_IDLE           0x030   15:0                        RW    64             idle cycles before standby, 0 disables

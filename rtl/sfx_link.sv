@@ -92,6 +92,8 @@ module sfx_link
   logic link_was_up;
   logic link_down;
   logic replay_limit_hit;
+  logic rx_limit_hit;  // the receiver awaited a replay past the limit
+  logic limit_hit;
   logic crc_error;
   logic tx_busy;
   logic rx_busy;
@@ -172,7 +174,7 @@ module sfx_link
       if (phy_link_up) begin
         link_was_up <= 1'b1;
       end
-      if (replay_limit_hit || link_down) begin
+      if (limit_hit || link_down) begin
         fatal <= 1'b1;
       end
     end
@@ -185,7 +187,8 @@ module sfx_link
   logic      [ERR_EVENTS-1:0] err_event;
   err_code_e                  err_code  [ERR_EVENTS];
 
-  assign err_event   = {crc_error, link_down && !fatal, replay_limit_hit && !fatal};
+  assign limit_hit   = replay_limit_hit || rx_limit_hit;
+  assign err_event   = {crc_error, link_down && !fatal, limit_hit && !fatal};
   assign err_code[0] = ERR_REPLAY_LIMIT;
   assign err_code[1] = ERR_LINK_DOWN;
   assign err_code[2] = ERR_CRC;
@@ -250,29 +253,31 @@ module sfx_link
   sfx_link_rx #(
       .SOCKETS(SOCKETS)
   ) u_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (enable),
-      .phy_rx_valid(phy_rx_valid),
-      .phy_rx_flit (phy_rx_flit),
-      .rx_req_valid(rx_req_valid),
-      .rx_req      (rx_req),
-      .rx_req_ready(rx_req_ready),
-      .rx_snp_valid(rx_snp_valid),
-      .rx_snp      (rx_snp),
-      .rx_snp_ready(rx_snp_ready),
-      .rx_rsp_valid(core_rsp_valid),
-      .rx_rsp      (core_rsp),
-      .rx_dat_valid(core_dat_valid),
-      .rx_dat      (core_dat),
-      .ctl         (rx_ctl.rx),
-      .pm_entry    (pm_entry),
-      .pm_valid    (pm_rx_valid),
-      .pm_ctl      (pm_rx_ctl),
-      .pm_state    (pm_rx_state),
-      .seq_seen    (seq_seen),
-      .crc_error   (crc_error),
-      .busy        (rx_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .replay_limit    (cfg.replay_limit),
+      .phy_rx_valid    (phy_rx_valid),
+      .phy_rx_flit     (phy_rx_flit),
+      .rx_req_valid    (rx_req_valid),
+      .rx_req          (rx_req),
+      .rx_req_ready    (rx_req_ready),
+      .rx_snp_valid    (rx_snp_valid),
+      .rx_snp          (rx_snp),
+      .rx_snp_ready    (rx_snp_ready),
+      .rx_rsp_valid    (core_rsp_valid),
+      .rx_rsp          (core_rsp),
+      .rx_dat_valid    (core_dat_valid),
+      .rx_dat          (core_dat),
+      .ctl             (rx_ctl.rx),
+      .pm_entry        (pm_entry),
+      .pm_valid        (pm_rx_valid),
+      .pm_ctl          (pm_rx_ctl),
+      .pm_state        (pm_rx_state),
+      .seq_seen        (seq_seen),
+      .crc_error       (crc_error),
+      .replay_limit_hit(rx_limit_hit),
+      .busy            (rx_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -616,9 +621,10 @@ module sfx_link
   // The transmitter learns of the PHY's entry a cycle after phy_pm_ack, so
   // the flit already in its output register is masked here. The PHY carries
   // flits while it is active and during entry, up to its acknowledgement.
-  // A fall of phy_link_up stops the flit in the output register at once.
+  // A fall of phy_link_up, or a fatal error found by the receiver, stops the
+  // flit in the output register at once.
   assign lane_on = phy_pm_req == PM_ACTIVE ? phy_pm_ack : !phy_pm_ack;
-  assign wire_on = lane_on && phy_link_up;
+  assign wire_on = lane_on && phy_link_up && !fatal;
   assign phy_tx_valid = tx_valid && wire_on;
 
   // The link sends a flit in every slot while it is up and active.

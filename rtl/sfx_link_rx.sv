@@ -4,9 +4,10 @@ module sfx_link_rx
 #(
     parameter int SOCKETS = 2
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic enable, // link up, not fatal, not isolated
+    input logic       clk,
+    input logic       rst_n,
+    input logic       enable,       // link up, not fatal, not isolated
+    input logic [7:0] replay_limit,
 
     input logic  phy_rx_valid,
     input flit_t phy_rx_flit,
@@ -32,6 +33,7 @@ module sfx_link_rx
     output logic      seq_seen,  // sequenced flit with a good CRC
 
     output logic crc_error,
+    output logic replay_limit_hit,  // a replay awaited past the limit
     output logic busy
 );
 
@@ -41,6 +43,7 @@ module sfx_link_rx
   localparam int HDR_VCS = 3;
   localparam int REPLAY_TIMEOUT = 2 * REPLAY_DEPTH;
   localparam int TIMER_W = $clog2(REPLAY_TIMEOUT + 1);
+  localparam int REQUEST_COUNT_W = 9;  // counts up to a limit of 255 plus one
   localparam int REQ_CAPACITY = link_req_credits(SOCKETS);
   localparam int SNP_CAPACITY = link_snp_credits(SOCKETS);
   localparam int RSP_CAPACITY = LINK_RSP_CREDITS;
@@ -62,6 +65,8 @@ module sfx_link_rx
   logic replay_pending;
   logic replay_send;
   logic [TIMER_W-1:0] replay_timer;
+  logic replay_timeout;
+  logic [REQUEST_COUNT_W-1:0] request_count;  // requests sent since the last good flit
 
   logic accept_valid;
   flit_kind_e accept_kind;
@@ -129,6 +134,8 @@ module sfx_link_rx
   // replay buffers are empty when the PHY enters a low power state, so a
   // request still awaited then followed a dropped idle or link flit and is
   // cleared.
+  assign replay_timeout = replay_pending && replay_timer == TIMER_W'(REPLAY_TIMEOUT - 1);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected       <= '0;
@@ -145,8 +152,8 @@ module sfx_link_rx
         replay_send    <= 1'b0;
         replay_timer   <= '0;
       end else if (replay_pending) begin
-        if (replay_timer == TIMER_W'(REPLAY_TIMEOUT - 1)) begin
-          replay_send  <= 1'b1;
+        if (replay_timeout) begin
+          replay_send  <= !replay_limit_hit;
           replay_timer <= '0;
         end else begin
           if (ctl.replay_sent) begin
@@ -161,6 +168,24 @@ module sfx_link_rx
       end
     end
   end
+
+  // AWAITED REPLAY LIMIT
+  // A peer that has gone fatal sends nothing, and a receiver with nothing
+  // unacknowledged of its own would otherwise request forever. Any good flit
+  // shows that the peer still runs, so only requests sent since the last one
+  // are counted.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_count <= '0;
+    end else if (in_good || !replay_pending) begin
+      request_count <= '0;
+    end else if (ctl.replay_sent && request_count != '1) begin
+      request_count <= request_count + REQUEST_COUNT_W'(1);
+    end
+  end
+
+  assign replay_limit_hit = replay_timeout && !in_good && !pm_entry &&
+      request_count > REQUEST_COUNT_W'(replay_limit);
 
   assign ctl.ack = expected - SEQ_W'(1);
   assign ctl.replay_send = replay_send;
