@@ -1335,7 +1335,8 @@ A few rules settle races in the handshake:
 
 Because both replay buffers are empty at the commit point, a replay that a
 receiver still awaits then can only follow a dropped idle or link flit, and it
-is cleared on entry.
+is cleared on entry. A flit that fails its check after the entry, up to the end
+of the exit, was sent before the entry and requests no replay.
 
 A new request or snoop that needs the link, or ``phy_wake``, starts an exit. The
 bridge sets ``phy_pm_req`` to PM_ACTIVE, the PHY raises ``phy_wake`` at the far

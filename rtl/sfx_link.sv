@@ -159,6 +159,8 @@ module sfx_link
   logic pm_tx_on;  // the PHY carries flits
   logic pm_seq_stop;  // no new sequenced flit
   logic pm_entry;  // the PHY has just entered standby or sleep
+  logic pm_down;  // the PHY entered and the exit has not ended
+  logic pm_low;
 
   // ---------------------------------------------------------------------------
   // LINK STATE
@@ -270,7 +272,7 @@ module sfx_link
       .rx_dat_valid    (core_dat_valid),
       .rx_dat          (core_dat),
       .ctl             (rx_ctl.rx),
-      .pm_entry        (pm_entry),
+      .pm_low          (pm_low),
       .pm_valid        (pm_rx_valid),
       .pm_ctl          (pm_rx_ctl),
       .pm_state        (pm_rx_state),
@@ -603,6 +605,19 @@ module sfx_link
       end
     end
   end
+
+  // LOW POWER PERIOD
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pm_down <= 1'b0;
+    end else if (pm_entry) begin
+      pm_down <= 1'b1;
+    end else if (pm_fsm == PM_ST_WAKE && ack_ok) begin
+      pm_down <= 1'b0;
+    end
+  end
+
+  assign pm_low = pm_entry || pm_down;
 
   assign pm_tx_on = pm_fsm == PM_ST_ACTIVE || pm_fsm == PM_ST_REQUEST ||
       pm_fsm == PM_ST_WITHDRAW || pm_fsm == PM_ST_COMMIT;

@@ -26,7 +26,7 @@ module sfx_link_rx
     sfx_link_ctl_if.rx ctl,
 
     // POWER HANDSHAKE
-    input  logic      pm_entry,  // PHY entered standby or sleep
+    input  logic      pm_low,    // from the entry into standby or sleep to the end of the exit
     output logic      pm_valid,  // handshake flit with a good CRC
     output link_ctl_e pm_ctl,
     output pm_state_e pm_state,
@@ -132,8 +132,9 @@ module sfx_link_rx
   // After a drop one request is sent, then none until the expected flit
   // arrives or the time-out passes, so one error costs one replay. Both
   // replay buffers are empty when the PHY enters a low power state, so a
-  // request still awaited then followed a dropped idle or link flit and is
-  // cleared.
+  // request still awaited then followed a dropped idle or link flit. It is
+  // cleared, and flits that still arrive until the exit ends request nothing,
+  // because they were sent before the entry.
   assign replay_timeout = replay_pending && replay_timer == TIMER_W'(REPLAY_TIMEOUT - 1);
 
   always_ff @(posedge clk) begin
@@ -147,7 +148,7 @@ module sfx_link_rx
         expected <= expected + SEQ_W'(1);
       end
 
-      if (in_order || pm_entry) begin
+      if (in_order || pm_low) begin
         replay_pending <= 1'b0;
         replay_send    <= 1'b0;
         replay_timer   <= '0;
@@ -184,7 +185,7 @@ module sfx_link_rx
     end
   end
 
-  assign replay_limit_hit = replay_timeout && !in_good && !pm_entry &&
+  assign replay_limit_hit = replay_timeout && !in_good && !pm_low &&
       request_count > REQUEST_COUNT_W'(replay_limit);
 
   assign ctl.ack = expected - SEQ_W'(1);

@@ -60,19 +60,21 @@ bind sfx_link_tx sfx_link_tx_chk u_tx_chk (
 );
 
 bind sfx_link_rx sfx_link_rx_chk u_rx_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .rx_req_valid  (rx_req_valid),
-    .rx_req        (rx_req),
-    .rx_req_ready  (rx_req_ready),
-    .rx_snp_valid  (rx_snp_valid),
-    .rx_snp        (rx_snp),
-    .rx_snp_ready  (rx_snp_ready),
-    .in_order      (in_order),
-    .replay_send   (replay_send),
-    .replay_pending(replay_pending),
-    .accept_valid  (accept_valid),
-    .accept_kind   (accept_kind)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rx_req_valid    (rx_req_valid),
+    .rx_req          (rx_req),
+    .rx_req_ready    (rx_req_ready),
+    .rx_snp_valid    (rx_snp_valid),
+    .rx_snp          (rx_snp),
+    .rx_snp_ready    (rx_snp_ready),
+    .in_order        (in_order),
+    .replay_send     (replay_send),
+    .replay_pending  (replay_pending),
+    .replay_limit_hit(replay_limit_hit),
+    .pm_low          (pm_low),
+    .accept_valid    (accept_valid),
+    .accept_kind     (accept_kind)
 );
 
 bind sfx_link_txq sfx_link_txq_chk #(

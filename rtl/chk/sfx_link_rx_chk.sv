@@ -15,6 +15,8 @@ module sfx_link_rx_chk
     input logic in_order,
     input logic replay_send,
     input logic replay_pending,
+    input logic replay_limit_hit,
+    input logic pm_low,
     input logic accept_valid,
     input flit_kind_e accept_kind
 );
@@ -36,6 +38,10 @@ module sfx_link_rx_chk
   assert property (@(posedge clk) disable iff (!rst_n) replay_send |-> replay_pending);
   a_accept_clears_pending :
   assert property (@(posedge clk) disable iff (!rst_n) in_order |=> !replay_pending);
+  a_limit_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_limit_hit |-> replay_pending);
+  a_nothing_awaited_when_low :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_low |=> !replay_pending);
 
   a_accept_sequenced :
   assert property (@(posedge clk) disable iff (!rst_n)
