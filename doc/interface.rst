@@ -1309,7 +1309,8 @@ LCTL_PM_NAK. The initiator withdraws with LCTL_PM_WAKE and returns to normal
 operation at once, resending LCTL_PM_WAKE until it sees LCTL_PM_NAK or a
 sequenced flit from the responder, and it ignores a late LCTL_PM_ACK. A
 committed responder that receives LCTL_PM_WAKE or a sequenced flit returns
-``phy_pm_req`` to PM_ACTIVE and answers LCTL_PM_NAK. This is safe, because the
+``phy_pm_req`` to PM_ACTIVE and confirms the withdrawal with LCTL_PM_NAK
+carrying PM_ACTIVE. This is safe, because the
 PHY does not enter while one end still requests PM_ACTIVE. A committed side
 never aborts on its own. New work that reaches it waits for the entry and then
 starts an exit. A
@@ -1332,6 +1333,9 @@ A few rules settle races in the handshake:
 * Only local work restarts the idle count. A wake from the peer does not, so a
   link in standby can still reach ``SLEEP_IDLE`` and move on to sleep.
 * The link ignores ``phy_pm_ack`` in the cycle after it changes ``phy_pm_req``.
+* An answer to the peer and the end's own request or withdrawal wait apart, and
+  the answer is sent first, so a handshake flit that falls due is never lost
+  to another.
 
 Because both replay buffers are empty at the commit point, a replay that a
 receiver still awaits then can only follow a dropped idle or link flit, and it

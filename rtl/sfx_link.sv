@@ -128,9 +128,19 @@ module sfx_link
   logic resend_due;
   logic resend_clear;
 
-  logic pm_send_set;
-  link_ctl_e pm_send_ctl;
-  pm_state_e pm_send_state;
+  logic answer_set;  // answer to the peer's handshake flit
+  link_ctl_e answer_ctl;
+  pm_state_e answer_state;
+  logic answer_send;
+  link_ctl_e answer_ctl_q;
+  pm_state_e answer_state_q;
+  logic answer_sent;
+  logic own_set;  // own request or withdrawal, or its resend
+  logic own_keep;
+  logic own_send;
+  link_ctl_e own_ctl;
+  pm_state_e own_state;
+  logic own_sent;
   logic pm_flit_send;  // handshake flit waiting
   link_ctl_e pm_flit_ctl;
   pm_state_e pm_flit_state;
@@ -402,27 +412,26 @@ module sfx_link
     pm_req_next = pm_req_q;
     idle_restart = 1'b0;
     resend_clear = 1'b0;
-    pm_send_set = 1'b0;
-    pm_send_ctl = LCTL_PM_NAK;
-    pm_send_state = PM_ACTIVE;
+    answer_set = 1'b0;
+    answer_ctl = LCTL_PM_NAK;
+    answer_state = PM_ACTIVE;
+    own_set = 1'b0;
     unique case (pm_fsm)
       PM_ST_ACTIVE: begin
         if (rx_pm_req) begin
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
           if (quiet && rx_target_ok) begin
-            pm_send_ctl       = LCTL_PM_ACK;
+            answer_ctl        = LCTL_PM_ACK;
             pm_fsm_next       = PM_ST_COMMIT;
             pm_target_next    = pm_rx_state;
             pm_initiator_next = 1'b0;
             pm_req_next       = pm_rx_state;
           end
         end else if (rx_pm_wake) begin
-          pm_send_set = 1'b1;
+          answer_set = 1'b1;
         end else if (quiet && pm_due) begin
-          pm_send_set    = 1'b1;
-          pm_send_ctl    = LCTL_PM_REQ;
-          pm_send_state  = due_target;
+          own_set        = 1'b1;
           pm_fsm_next    = PM_ST_REQUEST;
           pm_target_next = due_target;
           resend_clear   = 1'b1;
@@ -432,10 +441,10 @@ module sfx_link
       PM_ST_REQUEST: begin
         if (rx_pm_req && !own_wins) begin
           // crossing requests: the peer's wins and this end answers it
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
           if (quiet && rx_target_ok) begin
-            pm_send_ctl       = LCTL_PM_ACK;
+            answer_ctl        = LCTL_PM_ACK;
             pm_fsm_next       = PM_ST_COMMIT;
             pm_target_next    = pm_rx_state;
             pm_initiator_next = 1'b0;
@@ -451,18 +460,16 @@ module sfx_link
         end else if (rx_pm_nak && pm_rx_state == pm_target) begin
           pm_fsm_next  = PM_ST_ACTIVE;
           idle_restart = 1'b1;
-        end else if (!quiet) begin
-          pm_send_set  = 1'b1;
-          pm_send_ctl  = LCTL_PM_WAKE;
-          pm_fsm_next  = PM_ST_WITHDRAW;
-          idle_restart = 1'b1;
-          resend_clear = 1'b1;
-        end else if (rx_pm_wake) begin
-          pm_send_set = 1'b1;
-        end else if (resend_due) begin
-          pm_send_set   = 1'b1;
-          pm_send_ctl   = LCTL_PM_REQ;
-          pm_send_state = pm_target;
+        end else begin
+          answer_set = rx_pm_wake;
+          if (!quiet) begin
+            own_set      = 1'b1;
+            pm_fsm_next  = PM_ST_WITHDRAW;
+            idle_restart = 1'b1;
+            resend_clear = 1'b1;
+          end else begin
+            own_set = resend_due;
+          end
         end
       end
 
@@ -473,14 +480,10 @@ module sfx_link
       PM_ST_WITHDRAW: begin
         if ((rx_pm_nak && pm_rx_state == PM_ACTIVE) || seq_seen) begin
           pm_fsm_next = PM_ST_ACTIVE;
-        end else if (rx_pm_req) begin
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
-        end else if (rx_pm_wake) begin
-          pm_send_set = 1'b1;
-        end else if (resend_due) begin
-          pm_send_set = 1'b1;
-          pm_send_ctl = LCTL_PM_WAKE;
+        end else begin
+          answer_set   = rx_pm_req || rx_pm_wake;
+          answer_state = rx_pm_req ? pm_rx_state : PM_ACTIVE;
+          own_set      = resend_due;
         end
       end
 
@@ -494,21 +497,19 @@ module sfx_link
         end else if (ack_ok) begin
           pm_fsm_next = PM_ST_LOW;
         end else if (rx_pm_wake || rx_pm_nak || seq_seen) begin
+          // the responder confirms the withdrawal
           pm_fsm_next  = PM_ST_WAKE;
           pm_req_next  = PM_ACTIVE;
           idle_restart = 1'b1;
-          if (!pm_initiator && !rx_pm_nak) begin
-            pm_send_set   = 1'b1;
-            pm_send_state = pm_target;
-          end
+          answer_set   = !pm_initiator && !rx_pm_nak;
         end else if (rx_pm_req && !pm_initiator) begin
           // A repeated request means the acknowledgement was lost. A request
           // for another state, or an acknowledgement to this end, means the
           // ends disagree after crossing handshakes, and this end backs out.
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
           if (pm_rx_state == pm_target) begin
-            pm_send_ctl = LCTL_PM_ACK;
+            answer_ctl = LCTL_PM_ACK;
           end else begin
             pm_fsm_next  = PM_ST_WAKE;
             pm_req_next  = PM_ACTIVE;
@@ -517,11 +518,11 @@ module sfx_link
         end else if (rx_pm_req) begin
           // A request reaching a committed initiator means that the peer has
           // backed out, for example on a late NAK, so the PHY cannot enter.
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
-          pm_fsm_next   = PM_ST_WAKE;
-          pm_req_next   = PM_ACTIVE;
-          idle_restart  = 1'b1;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
+          pm_fsm_next  = PM_ST_WAKE;
+          pm_req_next  = PM_ACTIVE;
+          idle_restart = 1'b1;
         end else if (rx_pm_ack && !pm_initiator && pm_rx_state != pm_target) begin
           pm_fsm_next  = PM_ST_WAKE;
           pm_req_next  = PM_ACTIVE;
@@ -587,24 +588,46 @@ module sfx_link
     end
   end
 
-  // HANDSHAKE FLIT
-  // One flit waits at a time and a newer one replaces it. A flit still
-  // waiting when the PHY enters is dropped, because both ends are committed.
+  // HANDSHAKE FLITS
+  // An answer and the own request or withdrawal wait in slots of their own,
+  // and the answer goes first. A newer answer replaces an older one. The own
+  // flit follows the state, so it is dropped when the state moves on. Flits
+  // still waiting when the PHY enters are dropped, because both ends are
+  // committed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pm_flit_send  <= 1'b0;
-      pm_flit_ctl   <= LCTL_PM_NAK;
-      pm_flit_state <= PM_ACTIVE;
+      answer_send    <= 1'b0;
+      answer_ctl_q   <= LCTL_PM_NAK;
+      answer_state_q <= PM_ACTIVE;
     end else begin
-      if (pm_send_set) begin
-        pm_flit_send  <= 1'b1;
-        pm_flit_ctl   <= pm_send_ctl;
-        pm_flit_state <= pm_send_state;
-      end else if (pm_flit_sent || pm_entry) begin
-        pm_flit_send <= 1'b0;
+      if (answer_set) begin
+        answer_send    <= 1'b1;
+        answer_ctl_q   <= answer_ctl;
+        answer_state_q <= answer_state;
+      end else if (answer_sent || pm_entry) begin
+        answer_send <= 1'b0;
       end
     end
   end
+
+  assign own_keep = pm_fsm_next == PM_ST_REQUEST || pm_fsm_next == PM_ST_WITHDRAW;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_send <= 1'b0;
+    end else begin
+      own_send <= own_keep && (own_set || (own_send && !own_sent));
+    end
+  end
+
+  assign own_ctl = pm_fsm == PM_ST_WITHDRAW ? LCTL_PM_WAKE : LCTL_PM_REQ;
+  assign own_state = pm_fsm == PM_ST_WITHDRAW ? PM_ACTIVE : pm_target;
+
+  assign pm_flit_send = answer_send || own_send;
+  assign pm_flit_ctl = answer_send ? answer_ctl_q : own_ctl;
+  assign pm_flit_state = answer_send ? answer_state_q : own_state;
+  assign answer_sent = pm_flit_sent && answer_send;
+  assign own_sent = pm_flit_sent && !answer_send;
 
   // LOW POWER PERIOD
   always_ff @(posedge clk) begin

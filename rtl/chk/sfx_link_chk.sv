@@ -17,6 +17,7 @@ module sfx_link_chk
     input logic            pm_flit_send,
     input logic            pm_flit_sent,
     input link_ctl_e       pm_flit_ctl,
+    input logic            own_send,
     input logic            replay_empty,   // no unacknowledged flit and no replay running
     input logic            replay_start,
     input logic            replay_pending  // the receiver awaits a replay
@@ -68,6 +69,9 @@ module sfx_link_chk
       pm_flit_send |-> pm_flit_ctl != LCTL_REPLAY_REQ);
   a_pm_flit_sent_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) pm_flit_sent |-> pm_flit_send && pm_tx_on);
+  a_own_flit_in_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_send |-> pm_fsm == PM_ST_REQUEST || pm_fsm == PM_ST_WITHDRAW);
 
   // POWER TRANSITIONS
   logic [2:0] pm_fsm_q;
