@@ -39,6 +39,7 @@ module tb_link;
   int max_cycles = 200000;
   int pm_on = 0;  // CTRL.pm_enable; the register's reset value is 1
   int standby_idle_cfg = 64;
+  int standby_idle_side0 = -1;  // side 0's own threshold when not negative
   int sleep_idle_cfg = 1024;
   logic debug = 1'b0;
 
@@ -106,7 +107,8 @@ module tb_link;
     assign cfg.replay_limit = 8'(replay_limit_cfg);
     assign cfg.bi_pack_timeout = 8'(bi_timeout_cfg);
     assign cfg.pm_enable = pm_on != 0;
-    assign cfg.standby_idle = 16'(standby_idle_cfg);
+    assign cfg.standby_idle = 16'(s == 0 && standby_idle_side0 >= 0 ? standby_idle_side0 :
+                                  standby_idle_cfg);
     assign cfg.sleep_idle = 16'(sleep_idle_cfg);
 
     sfx_link #(
@@ -509,6 +511,7 @@ module tb_link;
   int pm_entries[3];  // PHY entries by state
   longint pm_cycles[3];  // cycles by state that side 0's end sees acknowledged
   logic residency_on = 1'b0;
+  logic after_entry = 1'b0;  // from an entry to the start of the next one
 
   function automatic int entry_time(pm_state_e target);
     return target == PM_SLEEP ? SLEEP_ENTRY : STANDBY_ENTRY;
@@ -533,7 +536,9 @@ module tb_link;
           end
         end
         PHY_ENTER: begin
+          after_entry = 1'b0;
           if (phy_timer <= 1) begin
+            after_entry = 1'b1;
             phy_state <= PHY_LOW;
             pm_entries[phy_target]++;
             if (debug) $display("%0d PHY enters %s", cycle, phy_target.name());
@@ -577,6 +582,8 @@ module tb_link;
   flit_t pipe_flit[SIDES][LATENCY_MAX];
   logic inject_on = 1'b0;
   int corrupt_all_from[SIDES] = '{-1, -1};  // corrupt every flit of a side from this cycle
+  int corrupt_next[SIDES] = '{0, 0};  // corrupt this many of the next flits of a side
+  logic [SIDES-1:0] corrupt_in_entry = '0;  // corrupt the flits of a side during a PHY entry
   int injected[SIDES][CLASSES];
   int dropped[SIDES];
   int pm_err_ctl = 0;  // handshake flit kinds (link_ctl_e bits) that get bit errors
@@ -623,6 +630,12 @@ module tb_link;
         bit_index = $urandom_range(0, FLIT_W - 1);
         flit[bit_index] = ~flit[bit_index];
         pm_corrupted[s][phy_tx_flit[s].trailer.kind_field[2:0]]++;
+      end else if (valid && (corrupt_next[s] > 0 || corrupt_in_entry[s] && phy_state == PHY_ENTER))
+      begin
+        if (corrupt_next[s] > 0) corrupt_next[s]--;
+        bit_index = $urandom_range(0, FLIT_W - 1);
+        flit[bit_index] = ~flit[bit_index];
+        injected[s][flit_class(phy_tx_flit[s])]++;
       end else if (valid && inject_on && err_rate > 0 && err_mask[flit_class(
               flit
           )] && $urandom_range(
@@ -683,6 +696,9 @@ module tb_link;
   int flits_three_mixed[SIDES];
   int flits_three_same[SIDES][HDR_VCS];
   int replay_requests_sent[SIDES];
+  int replay_requests_zero[SIDES];  // naming sequence number 0
+  int replay_requests_after_entry[SIDES];
+  pm_state_e pm_flit_payload[SIDES][8];  // state carried by the last one sent
   int pm_flits[SIDES][8];  // handshake flits sent, by link_ctl_e
   longint pm_flit_cycle[SIDES][8];  // last one sent
   longint first_wire[SIDES][line_addr_t];  // first send of a header
@@ -721,6 +737,9 @@ module tb_link;
         // link_up and isolated are inputs, so the output follows a cycle later
         if (phy_tx_valid[s] && (fatal[s] || isolated_d1[s] || !link_up_d1[s])) begin
           fail($sformatf("side %0d: flit sent while fatal, isolated or link down", s));
+        end
+        if (phy_tx_valid[s] && !link_up[s]) begin
+          fail($sformatf("side %0d: flit sent in a cycle with phy_link_up low", s));
         end
         if (window_on) begin
           window_slots[s]++;
@@ -776,9 +795,18 @@ module tb_link;
               $display("%0d side %0d sends replay request %0d", cycle, s, flit.payload[6:0]);
             if (flit.trailer.kind_field[2:0] == LCTL_REPLAY_REQ) begin
               replay_requests_sent[s]++;
+              // the number one above the flit's own ack, modulo 128
+              if (int'(flit.payload[SEQ_W-1:0]) != (int'(flit.trailer.ack) + 1) % 128 ||
+                  flit.payload[255:SEQ_W] != '0 || flit.trailer.seq != '0) begin
+                fail($sformatf("side %0d: replay request payload %h with ack %0d", s,
+                               flit.payload, flit.trailer.ack));
+              end
+              if (flit.payload[SEQ_W-1:0] == '0) replay_requests_zero[s]++;
+              if (after_entry) replay_requests_after_entry[s]++;
             end else begin
               pm_flits[s][flit.trailer.kind_field[2:0]]++;
               pm_flit_cycle[s][flit.trailer.kind_field[2:0]] = cycle;
+              pm_flit_payload[s][flit.trailer.kind_field[2:0]] = pm_state_e'(flit.payload[1:0]);
               if (debug)
                 $display(
                     "%0d side %0d sends %s(%0d)",
@@ -871,6 +899,8 @@ module tb_link;
   int good_replay_requests[SIDES];  // received by this side
   logic [SEQ_W-1:0] ref_acked[SIDES];  // last ack that reached this side
   int ack_wait_max[SIDES];  // longest wait from a first send to its ack at the PHY
+  longint last_good_cycle[SIDES];  // a flit with a good CRC reached this side
+  longint wake_received_cycle[SIDES] = '{-1, -1};  // LCTL_PM_WAKE with a good CRC
 
   always @(posedge clk) begin
     flit_t flit;
@@ -885,6 +915,10 @@ module tb_link;
         flit = phy_rx_flit[s];
         if (phy_rx_valid[s] && !fatal[s] && !isolated[s] && link_up[s] &&
             flit.trailer.crc == flit_crc(flit)) begin
+          last_good_cycle[s] = cycle;
+          if (flit.trailer.kind == FLIT_LINK && flit.trailer.kind_field[2:0] == LCTL_PM_WAKE) begin
+            wake_received_cycle[s] = cycle;
+          end
           step = flit.trailer.ack - ref_acked[s];
           if (step != '0 && step <= SEQ_W'(REPLAY_DEPTH)) begin
             for (int k = 1; k <= int'(step); k++) begin
@@ -1491,6 +1525,98 @@ module tb_link;
     end
   endtask
 
+  // Every flit of side 0 toward side 1 fails its check from the start of a
+  // burst, so side 0 goes fatal at its replay limit and then sends nothing.
+  // Side 1 has nothing unacknowledged and must give up on the awaited replay
+  // after REPLAY_LIMIT + 1 requests, within Tdetect of side 0's error.
+  task automatic test_replay_await_limit();
+    longint fatal_at[SIDES];
+    longint start;
+    int bound;
+    int requests_before;
+    bound = 9 * (112 + 64 + 2 * latency + 16);
+    fatal_at = '{-1, -1};
+    reset_dut();
+    wait_cycles(300);
+    to_generate[0][VC_REQ] = 20;
+    traffic_on = 1'b1;
+    drain(20000);
+    @(negedge clk);
+    start = cycle;
+    corrupt_all_from[0] = int'(cycle);
+    requests_before = replay_requests_sent[1];
+    to_generate[0][VC_DAT] = 16;
+    while (fatal != '1 && cycle < start + 4 * bound) begin
+      @(posedge clk);
+      for (int s = 0; s < SIDES; s++) begin
+        if (fatal[s] && fatal_at[s] < 0) fatal_at[s] = cycle;
+      end
+    end
+    wait_cycles(5);
+    $display("fatal side 0 at +%0d, side 1 at +%0d cycles, side 1 sent %0d replay requests",
+             fatal_at[0] - start, fatal_at[1] - start, replay_requests_sent[1] - requests_before);
+    if (fatal_at[0] < 0 || err_count[0][ERR_REPLAY_LIMIT] != 1) begin
+      fail("side 0 did not fail by its replay limit");
+    end
+    if (fatal_at[1] < 0) begin
+      fail("side 1 never gave up on the awaited replay");
+    end else begin
+      if (err_count[1][ERR_REPLAY_LIMIT] != 1 || err_count[1][ERR_LINK_DOWN] != 0) begin
+        fail("side 1 did not log exactly one ERR_REPLAY_LIMIT");
+      end
+      if (fatal_at[0] >= 0 && fatal_at[1] - fatal_at[0] > bound) begin
+        fail($sformatf("side 1 fatal %0d cycles after side 0, Tdetect %0d",
+                       fatal_at[1] - fatal_at[0], bound));
+      end
+      if (replay_requests_sent[1] - requests_before != replay_limit_cfg + 1) begin
+        fail($sformatf("side 1 sent %0d replay requests without a good flit, expected %0d",
+                       replay_requests_sent[1] - requests_before, replay_limit_cfg + 1));
+      end
+      if (last_good_cycle[1] > start + latency) fail("a good flit reached side 1");
+    end
+    for (int i = 0; i < 300; i++) begin
+      @(posedge clk);
+      if (phy_tx_valid != '0) fail("flit sent after the fatal error");
+    end
+  endtask
+
+  // A lost idle flit on a quiet link leaves side 1 awaiting a flit that was
+  // never sent. It keeps asking, and the good idle flits that arrive keep the
+  // link from going fatal.
+  task automatic test_replay_await_quiet();
+    int requests_before;
+    reset_dut();
+    wait_cycles(300);
+    start_random(50);
+    drain(50000);
+    wait_cycles(200);
+    requests_before = replay_requests_sent[1];
+    corrupt_next[0] = 1;
+    wait_cycles(4 * (replay_limit_cfg + 2) * 128);
+    $display("side 1 sent %0d replay requests on the quiet link",
+             replay_requests_sent[1] - requests_before);
+    if (replay_requests_sent[1] - requests_before <= replay_limit_cfg + 1) begin
+      fail("side 1 stopped asking before the limit could be reached");
+    end
+    if (fatal != '0) fail("a replay awaited on a live link made it fatal");
+    start_random(50);
+    drain(50000);
+    final_checks();
+  endtask
+
+  // The first flits after link-up fail their check, so side 1 asks for
+  // sequence number 0 with ack 127.
+  task automatic test_replay_request_zero();
+    corrupt_next[0] = 3;
+    reset_dut();
+    wait_cycles(300);
+    if (replay_requests_zero[1] == 0) fail("side 1 sent no replay request for 0");
+    start_random(messages);
+    drain(max_cycles);
+    final_checks();
+    $display("replay requests for 0 from side 1: %0d", replay_requests_zero[1]);
+  endtask
+
   task automatic test_link_down();
     reset_dut();
     wait_cycles(50);
@@ -1542,7 +1668,7 @@ module tb_link;
             !phy_wake[g]) begin
           uncommits++;
         end
-        if (g_side[g].u_link.pm_send_set && g_side[g].u_link.pm_send_ctl == LCTL_PM_REQ &&
+        if (g_side[g].u_link.own_set && g_side[g].u_link.pm_fsm_next == 3'd1 &&
             g_side[g].u_link.u_rx.replay_pending) begin
           req_while_replay_awaited++;
         end
@@ -1550,6 +1676,80 @@ module tb_link;
           req_while_replay_running++;
         end
       end
+    end
+  end
+
+  // HANDSHAKE FLIT MONITOR
+  // The link's power state gives the scope, the wire gives the flits. While an
+  // end requests or withdraws, its flit is resent at least every 128 cycles
+  // (plus a replay of the whole buffer), a withdrawal leaves before any new
+  // sequenced flit, and a good LCTL_PM_WAKE that reaches an end in normal
+  // operation is answered with LCTL_PM_NAK(PM_ACTIVE).
+  localparam int RESEND_BOUND = 128 + REPLAY_DEPTH + 8;
+  localparam int ANSWER_BOUND = REPLAY_DEPTH + 16;
+  longint own_flit_due[SIDES] = '{-1, -1};
+  logic [SIDES-1:0] withdrawal_owed = '0;
+  longint answer_due[SIDES] = '{-1, -1};
+  logic [2:0] pm_fsm_seen[SIDES];
+
+  function automatic logic normal_state(logic [2:0] state);
+    return state == 3'd0 || state == 3'd1 || state == 3'd2;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [2:0] state;
+    flit_t flit;
+    for (int s = 0; s < SIDES; s++) begin
+      state = s == 0 ? g_side[0].u_link.pm_fsm : g_side[1].u_link.pm_fsm;
+      flit  = phy_tx_flit[s];
+      if (!rst_n || fatal[s] || !link_up[s]) begin
+        own_flit_due[s] = -1;
+        withdrawal_owed[s] = 1'b0;
+        answer_due[s] = -1;
+      end else begin
+        // own request or withdrawal
+        if (state != pm_fsm_seen[s] && (state == 3'd1 || state == 3'd2)) begin
+          own_flit_due[s] = cycle + RESEND_BOUND;
+        end
+        if (state != 3'd1 && state != 3'd2) own_flit_due[s] = -1;
+        if (state == 3'd2 && pm_fsm_seen[s] == 3'd1) withdrawal_owed[s] = 1'b1;
+        if (state != 3'd2) withdrawal_owed[s] = 1'b0;
+        if (phy_tx_valid[s] && flit.trailer.kind == FLIT_LINK &&
+            flit.trailer.kind_field[2:0] == (state == 3'd2 ? LCTL_PM_WAKE : LCTL_PM_REQ) &&
+            own_flit_due[s] >= 0) begin
+          own_flit_due[s] = cycle + RESEND_BOUND;
+        end
+        if (own_flit_due[s] >= 0 && cycle > own_flit_due[s]) begin
+          fail($sformatf("side %0d: no %s for %0d cycles in power state %0d", s,
+                         state == 3'd2 ? "LCTL_PM_WAKE" : "LCTL_PM_REQ", RESEND_BOUND, state));
+          own_flit_due[s] = -1;
+        end
+        if (phy_tx_valid[s] && flit.trailer.kind == FLIT_LINK &&
+            flit.trailer.kind_field[2:0] == LCTL_PM_WAKE) begin
+          withdrawal_owed[s] = 1'b0;
+        end
+        if (phy_tx_valid[s] && withdrawal_owed[s] &&
+            (flit.trailer.kind == FLIT_DATA || flit.trailer.kind == FLIT_CONTROL) &&
+            flit.trailer.seq == next_new_seq[s]) begin
+          fail($sformatf("side %0d: new sequenced flit before its withdrawal was sent", s));
+          withdrawal_owed[s] = 1'b0;
+        end
+
+        // answer to a withdrawal of the peer
+        if (wake_received_cycle[s] == cycle - 1 && normal_state(state)) begin
+          answer_due[s] = cycle + ANSWER_BOUND;
+        end
+        if (!normal_state(state)) answer_due[s] = -1;
+        if (phy_tx_valid[s] && flit.trailer.kind == FLIT_LINK &&
+            flit.trailer.kind_field[2:0] == LCTL_PM_NAK && flit.payload[1:0] == PM_ACTIVE) begin
+          answer_due[s] = -1;
+        end
+        if (answer_due[s] >= 0 && cycle > answer_due[s]) begin
+          fail($sformatf("side %0d: LCTL_PM_WAKE not answered with LCTL_PM_NAK(PM_ACTIVE)", s));
+          answer_due[s] = -1;
+        end
+      end
+      pm_fsm_seen[s] = state;
     end
   end
 
@@ -1849,6 +2049,140 @@ module tb_link;
     $display("requests received while a replay was being resent: %0d", req_while_replay_running);
     if (req_while_replay_awaited == 0) fail("no entry request met a replay in progress");
     if (pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP] == 0) fail("the link never entered");
+    final_checks();
+    show_pm();
+  endtask
+
+  // Flits of side 0 fail their check while the PHY enters, and some of them
+  // arrive at side 1 after the entry. None may cause a replay request from
+  // the entry to the start of the next one, because no other flit is
+  // corrupted.
+  task automatic test_pm_drop_after_entry();
+    reset_dut();
+    wait_cycles(300);
+    corrupt_in_entry[0] = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      start_random($urandom_range(2, 10));
+      drain(50000);
+      wait_phy(PHY_LOW, PM_STANDBY, 2000, "standby entry");
+      wait_cycles($urandom_range(0, 40));
+      queue_hdr(1, VC_RSP, random_msg(VC_RSP, 1'b0));
+      drain(20000);
+    end
+    corrupt_in_entry[0] = 1'b0;
+    wait_cycles(400);
+    $display("entries %0d, idle flits corrupted %0d, replay requests of side 1 after an entry %0d",
+             pm_entries[PM_STANDBY] + pm_entries[PM_SLEEP], injected[0][CLASS_IDLE],
+             replay_requests_after_entry[1]);
+    if (replay_requests_after_entry[1] != 0) fail("replay requested for a flit dropped at an entry");
+    if (injected[0][CLASS_IDLE] == 0) fail("no idle flit was corrupted during an entry");
+    final_checks();
+    show_pm();
+  endtask
+
+  // Both ends have committed and phy_link_up falls before phy_pm_ack rises.
+  // The wire monitor checks that no flit leaves in the cycle of the fall.
+  task automatic test_pm_link_fall_entry();
+    for (int offset = 0; offset < STANDBY_ENTRY - 2; offset++) begin
+      clear_records();
+      reset_dut();
+      wait_cycles(300);
+      start_random(5);
+      drain(20000);
+      wait_phy(PHY_ENTER, PM_STANDBY, 2000, "standby entry");
+      wait_cycles(offset);
+      @(negedge clk);
+      if (phy_state != PHY_ENTER) fail("PHY left the entry before the fall");
+      link_up = '0;
+      wait_cycles(5);
+      for (int s = 0; s < SIDES; s++) begin
+        if (!fatal[s] || err_count[s][ERR_LINK_DOWN] != 1) begin
+          fail($sformatf("side %0d: no ERR_LINK_DOWN at offset %0d", s, offset));
+        end
+      end
+    end
+  endtask
+
+  // Side 1 requests standby and withdraws before side 0's acknowledgement
+  // reaches it. Side 0 confirms with LCTL_PM_NAK(PM_ACTIVE) within a round
+  // trip, so side 1 sends its LCTL_PM_WAKE once.
+  task automatic test_pm_withdraw_confirm();
+    longint req_at;
+    longint wake_at;
+    int wakes;
+    int naks;
+    standby_idle_side0 = 4 * standby_idle_cfg;
+    reset_dut();
+    wait_cycles(300);
+    for (int round = 0; round < 4; round++) begin
+      req_at = pm_flit_cycle[1][LCTL_PM_REQ];
+      to_generate[1][VC_RSP] = 3;
+      traffic_on = 1'b1;
+      while (!traffic_done()) @(posedge clk);
+      while (pm_flit_cycle[1][LCTL_PM_REQ] == req_at) @(posedge clk);
+      wait_cycles(round);
+      wakes = pm_flits[1][LCTL_PM_WAKE];
+      naks  = pm_flits[0][LCTL_PM_NAK];
+      hold_force[1] = 1'b1;
+      while (pm_flits[1][LCTL_PM_WAKE] == wakes) @(posedge clk);
+      wake_at = cycle;
+      wait_cycles(2 * latency + 20);
+      if (pm_flits[0][LCTL_PM_ACK] == 0) fail("side 0 did not acknowledge the request");
+      if (pm_flits[0][LCTL_PM_NAK] == naks) begin
+        fail($sformatf("round %0d: no LCTL_PM_NAK within a round trip of the withdrawal", round));
+      end else if (pm_flit_payload[0][LCTL_PM_NAK] != PM_ACTIVE) begin
+        fail($sformatf("round %0d: withdrawal confirmed with LCTL_PM_NAK(%s)", round,
+                       pm_flit_payload[0][LCTL_PM_NAK].name()));
+      end
+      wait_cycles(300);
+      if (pm_flits[1][LCTL_PM_WAKE] != wakes + 1) begin
+        fail($sformatf("round %0d: side 1 sent LCTL_PM_WAKE %0d times", round,
+                       pm_flits[1][LCTL_PM_WAKE] - wakes));
+      end
+      hold_force[1] = 1'b0;
+      wait_phy(PHY_LOW, PM_STANDBY, 3000, "standby after the withdrawal");
+    end
+    pm_burst(20, 50000);
+    final_checks();
+    show_pm();
+  endtask
+
+  // Both ends request at once, side 1 withdraws at once, and side 0, whose
+  // request wins, decides to withdraw in the cycles around the arrival of side
+  // 1's LCTL_PM_WAKE. Both its answer and its own withdrawal must leave, which
+  // the handshake monitor checks.
+  task automatic test_pm_withdraw_answer();
+    longint req_at;
+    longint wake_at;
+    int wakes;
+    int answered;
+    reset_dut();
+    wait_cycles(300);
+    answered = 0;
+    for (int offset = -4; offset <= 4; offset++) begin
+      hold_force = '1;
+      start_random(3);
+      drain(20000);
+      wait_cycles(standby_idle_cfg);
+      @(negedge clk);
+      req_at = pm_flit_cycle[1][LCTL_PM_REQ];
+      wakes = pm_flits[1][LCTL_PM_WAKE];
+      hold_force = '0;
+      while (pm_flit_cycle[1][LCTL_PM_REQ] == req_at) @(posedge clk);
+      hold_force[1] = 1'b1;
+      while (pm_flits[1][LCTL_PM_WAKE] == wakes) @(posedge clk);
+      wake_at = cycle;
+      // the WAKE reaches side 0's power state latency + 2 cycles after the wire
+      while (cycle < wake_at + latency + 1 + offset) @(posedge clk);
+      hold_force[0] = 1'b1;
+      wait_cycles(2 * latency + ANSWER_BOUND);
+      if (pm_flit_cycle[0][LCTL_PM_NAK] > wake_at && pm_flit_payload[0][LCTL_PM_NAK] == PM_ACTIVE)
+        answered++;
+      hold_force = '0;
+      wait_cycles(400);
+    end
+    $display("withdrawals of side 1 answered with LCTL_PM_NAK(PM_ACTIVE): %0d of 9", answered);
+    pm_burst(20, 50000);
     final_checks();
     show_pm();
   endtask
@@ -2588,6 +2922,7 @@ module tb_link;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("replay_limit=%d", replay_limit_cfg));
     void'($value$plusargs("messages=%d", messages));
     void'($value$plusargs("rate_hdr=%d", rate_hdr));
     void'($value$plusargs("rate_dat=%d", rate_dat));
@@ -2649,6 +2984,13 @@ module tb_link;
       "pm_wake_fabric": test_pm_wake_fabric();
       "pm_counters": test_pm_counters();
       "pm_random", "pm_random_3p3", "pm_random_3p3_l24": test_pm_random();
+      "replay_await_limit", "replay_await_limit_l3": test_replay_await_limit();
+      "replay_await_quiet": test_replay_await_quiet();
+      "replay_request_zero": test_replay_request_zero();
+      "pm_drop_after_entry": test_pm_drop_after_entry();
+      "pm_link_fall_entry": test_pm_link_fall_entry();
+      "pm_withdraw_confirm", "pm_withdraw_confirm_l5": test_pm_withdraw_confirm();
+      "pm_withdraw_answer", "pm_withdraw_answer_l9": test_pm_withdraw_answer();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish();
