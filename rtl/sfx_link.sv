@@ -138,6 +138,10 @@ module sfx_link
   logic own_set;  // own request or withdrawal, or its resend
   logic own_keep;
   logic own_send;
+  logic own_send_next;
+  logic own_wake;  // the own flit is a withdrawal
+  logic wake_owed;  // the withdrawal has not been sent once
+  logic withdraw_start;
   link_ctl_e own_ctl;
   pm_state_e own_state;
   logic own_sent;
@@ -591,9 +595,8 @@ module sfx_link
   // HANDSHAKE FLITS
   // An answer and the own request or withdrawal wait in slots of their own,
   // and the answer goes first. A newer answer replaces an older one. The own
-  // flit follows the state, so it is dropped when the state moves on. Flits
-  // still waiting when the PHY enters are dropped, because both ends are
-  // committed.
+  // flit is dropped when the state moves on. Flits still waiting when the PHY
+  // enters are dropped, because both ends are committed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       answer_send    <= 1'b0;
@@ -610,18 +613,29 @@ module sfx_link
     end
   end
 
-  assign own_keep = pm_fsm_next == PM_ST_REQUEST || pm_fsm_next == PM_ST_WITHDRAW;
+  // A withdrawal is sent at least once, also when a sequenced flit of the
+  // peer ends it first while a replay holds the slot.
+  assign withdraw_start = pm_fsm == PM_ST_REQUEST && pm_fsm_next == PM_ST_WITHDRAW;
+  assign own_keep = pm_fsm_next == PM_ST_REQUEST || pm_fsm_next == PM_ST_WITHDRAW ||
+      (wake_owed && own_wake && pm_fsm_next == PM_ST_ACTIVE);
+  assign own_send_next = own_keep && (own_set || (own_send && !own_sent));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      own_send <= 1'b0;
+      own_send  <= 1'b0;
+      own_wake  <= 1'b0;
+      wake_owed <= 1'b0;
     end else begin
-      own_send <= own_keep && (own_set || (own_send && !own_sent));
+      own_send  <= own_send_next;
+      wake_owed <= withdraw_start || (wake_owed && own_send_next && !(own_sent && own_wake));
+      if (own_set) begin
+        own_wake <= pm_fsm_next == PM_ST_WITHDRAW;
+      end
     end
   end
 
-  assign own_ctl = pm_fsm == PM_ST_WITHDRAW ? LCTL_PM_WAKE : LCTL_PM_REQ;
-  assign own_state = pm_fsm == PM_ST_WITHDRAW ? PM_ACTIVE : pm_target;
+  assign own_ctl = own_wake ? LCTL_PM_WAKE : LCTL_PM_REQ;
+  assign own_state = own_wake ? PM_ACTIVE : pm_target;
 
   assign pm_flit_send = answer_send || own_send;
   assign pm_flit_ctl = answer_send ? answer_ctl_q : own_ctl;

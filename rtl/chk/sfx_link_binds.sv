@@ -16,6 +16,7 @@ bind sfx_link sfx_link_chk u_link_chk (
     .pm_flit_sent  (pm_flit_sent),
     .pm_flit_ctl   (pm_flit_ctl),
     .own_send      (own_send),
+    .own_wake      (own_wake),
     .replay_empty  (!u_tx.replay_busy),
     .replay_start  (u_tx.u_replay.replay_start),
     .replay_pending(u_rx.replay_pending)

@@ -18,6 +18,7 @@ module sfx_link_chk
     input logic            pm_flit_sent,
     input link_ctl_e       pm_flit_ctl,
     input logic            own_send,
+    input logic            own_wake,
     input logic            replay_empty,   // no unacknowledged flit and no replay running
     input logic            replay_start,
     input logic            replay_pending  // the receiver awaits a replay
@@ -71,7 +72,8 @@ module sfx_link_chk
   assert property (@(posedge clk) disable iff (!rst_n) pm_flit_sent |-> pm_flit_send && pm_tx_on);
   a_own_flit_in_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
-      own_send |-> pm_fsm == PM_ST_REQUEST || pm_fsm == PM_ST_WITHDRAW);
+      own_send |-> pm_fsm == PM_ST_REQUEST || pm_fsm == PM_ST_WITHDRAW ||
+      (pm_fsm == PM_ST_ACTIVE && own_wake));
 
   // POWER TRANSITIONS
   logic [2:0] pm_fsm_q;
