@@ -676,8 +676,8 @@ the count at every flit with a good CRC. When the replay time-out expires after
 ``REPLAY_LIMIT`` + 1 requests, the receiver raises a fatal link error
 (ERR_REPLAY_LIMIT) instead of asking again. A live peer sends a flit in every
 slot, so the rule needs (``REPLAY_LIMIT`` + 2) x 128 cycles without a single
-good flit, which bit errors at the rates of the testbenches (2000 ppm of flits)
-never produce. No request is sent in standby or sleep, and none is awaited
+good flit, far more than bit errors at the testbenches' rate of 2000 ppm of
+flits can cause. No request is sent in standby or sleep, and none is awaited
 there.
 
 Credit returns in a replayed flit are the original ones. The receiver counts a
@@ -1253,9 +1253,9 @@ A few cases fall outside these assumptions and have their own rule:
   its own replays run out or when the replay that it awaits runs past the
   receiver's limit, within ``Tdetect`` = 9 (112 + 64 F + 2L + 16) cycles for
   ``REPLAY_LIMIT`` = 8, and its requests then drain within ``Tdrain``. An end
-  whose transmitter has nothing to resend meets the receiver's limit within
-  (``REPLAY_LIMIT`` + 2) x 128 + L + 16 cycles of the error, which is below
-  ``Tdetect``.
+  that awaits a replay and has nothing to resend meets the receiver's limit
+  within (``REPLAY_LIMIT`` + 2) x 128 + L + 16 cycles of the error, which is
+  below ``Tdetect``.
 * A request open at a reset of its bridge is ended by the reset. Its
   requester's socket completes it as described in the section on isolation.
 * A request that was open while an agent held its answers, or the fabric its
@@ -1310,8 +1310,8 @@ operation at once, resending LCTL_PM_WAKE until it sees LCTL_PM_NAK or a
 sequenced flit from the responder, and it ignores a late LCTL_PM_ACK. A
 committed responder that receives LCTL_PM_WAKE or a sequenced flit returns
 ``phy_pm_req`` to PM_ACTIVE and confirms the withdrawal with LCTL_PM_NAK
-carrying PM_ACTIVE. This is safe, because the
-PHY does not enter while one end still requests PM_ACTIVE. A committed side
+carrying PM_ACTIVE. This is safe, because the PHY does not enter while one end
+still requests PM_ACTIVE. A committed side
 never aborts on its own. New work that reaches it waits for the entry and then
 starts an exit. A
 handshake flit with a bad CRC is dropped and the sender resends it, and the
@@ -1471,9 +1471,9 @@ Fatal link error and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A replay that would exceed ``REPLAY_LIMIT``, an awaited replay that runs past
-the receiver's limit, or a fall of ``phy_link_up`` outside reset, sets ``STATUS.link_fatal`` for that link, logs the error and
-raises the interrupt. The link stops sending, and everything that waits on it is
-drained:
+the receiver's limit, or a fall of ``phy_link_up`` outside reset, sets
+``STATUS.link_fatal`` for that link, logs the error and raises the interrupt.
+The link stops sending, and everything that waits on it is drained:
 
 * outbound reads complete with Data GRANT_ERR and poison (2 beats), outbound
   writebacks with FRSP_ERR_COMP;
