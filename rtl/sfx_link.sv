@@ -92,6 +92,8 @@ module sfx_link
   logic link_was_up;
   logic link_down;
   logic replay_limit_hit;
+  logic rx_limit_hit;  // the receiver awaited a replay past the limit
+  logic limit_hit;
   logic crc_error;
   logic tx_busy;
   logic rx_busy;
@@ -105,6 +107,7 @@ module sfx_link
   logic tx_enable;
   logic tx_valid;
   logic lane_on;
+  logic wire_on;  // the PHY takes flits from this end
   logic seq_sent;
   logic seq_seen;
   logic tx_data_first;
@@ -125,9 +128,23 @@ module sfx_link
   logic resend_due;
   logic resend_clear;
 
-  logic pm_send_set;
-  link_ctl_e pm_send_ctl;
-  pm_state_e pm_send_state;
+  logic answer_set;  // answer to the peer's handshake flit
+  link_ctl_e answer_ctl;
+  pm_state_e answer_state;
+  logic answer_send;
+  link_ctl_e answer_ctl_q;
+  pm_state_e answer_state_q;
+  logic answer_sent;
+  logic own_set;  // own request or withdrawal, or its resend
+  logic own_keep;
+  logic own_send;
+  logic own_send_next;
+  logic own_wake;  // the own flit is a withdrawal
+  logic wake_owed;  // the withdrawal has not been sent once
+  logic withdraw_start;
+  link_ctl_e own_ctl;
+  pm_state_e own_state;
+  logic own_sent;
   logic pm_flit_send;  // handshake flit waiting
   link_ctl_e pm_flit_ctl;
   pm_state_e pm_flit_state;
@@ -156,6 +173,8 @@ module sfx_link
   logic pm_tx_on;  // the PHY carries flits
   logic pm_seq_stop;  // no new sequenced flit
   logic pm_entry;  // the PHY has just entered standby or sleep
+  logic pm_down;  // the PHY entered and the exit has not ended
+  logic pm_low;
 
   // ---------------------------------------------------------------------------
   // LINK STATE
@@ -171,7 +190,7 @@ module sfx_link
       if (phy_link_up) begin
         link_was_up <= 1'b1;
       end
-      if (replay_limit_hit || link_down) begin
+      if (limit_hit || link_down) begin
         fatal <= 1'b1;
       end
     end
@@ -184,7 +203,8 @@ module sfx_link
   logic      [ERR_EVENTS-1:0] err_event;
   err_code_e                  err_code  [ERR_EVENTS];
 
-  assign err_event   = {crc_error, link_down && !fatal, replay_limit_hit && !fatal};
+  assign limit_hit   = replay_limit_hit || rx_limit_hit;
+  assign err_event   = {crc_error, link_down && !fatal, limit_hit && !fatal};
   assign err_code[0] = ERR_REPLAY_LIMIT;
   assign err_code[1] = ERR_LINK_DOWN;
   assign err_code[2] = ERR_CRC;
@@ -249,29 +269,31 @@ module sfx_link
   sfx_link_rx #(
       .SOCKETS(SOCKETS)
   ) u_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (enable),
-      .phy_rx_valid(phy_rx_valid),
-      .phy_rx_flit (phy_rx_flit),
-      .rx_req_valid(rx_req_valid),
-      .rx_req      (rx_req),
-      .rx_req_ready(rx_req_ready),
-      .rx_snp_valid(rx_snp_valid),
-      .rx_snp      (rx_snp),
-      .rx_snp_ready(rx_snp_ready),
-      .rx_rsp_valid(core_rsp_valid),
-      .rx_rsp      (core_rsp),
-      .rx_dat_valid(core_dat_valid),
-      .rx_dat      (core_dat),
-      .ctl         (rx_ctl.rx),
-      .pm_entry    (pm_entry),
-      .pm_valid    (pm_rx_valid),
-      .pm_ctl      (pm_rx_ctl),
-      .pm_state    (pm_rx_state),
-      .seq_seen    (seq_seen),
-      .crc_error   (crc_error),
-      .busy        (rx_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .replay_limit    (cfg.replay_limit),
+      .phy_rx_valid    (phy_rx_valid),
+      .phy_rx_flit     (phy_rx_flit),
+      .rx_req_valid    (rx_req_valid),
+      .rx_req          (rx_req),
+      .rx_req_ready    (rx_req_ready),
+      .rx_snp_valid    (rx_snp_valid),
+      .rx_snp          (rx_snp),
+      .rx_snp_ready    (rx_snp_ready),
+      .rx_rsp_valid    (core_rsp_valid),
+      .rx_rsp          (core_rsp),
+      .rx_dat_valid    (core_dat_valid),
+      .rx_dat          (core_dat),
+      .ctl             (rx_ctl.rx),
+      .pm_low          (pm_low),
+      .pm_valid        (pm_rx_valid),
+      .pm_ctl          (pm_rx_ctl),
+      .pm_state        (pm_rx_state),
+      .seq_seen        (seq_seen),
+      .crc_error       (crc_error),
+      .replay_limit_hit(rx_limit_hit),
+      .busy            (rx_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -394,27 +416,26 @@ module sfx_link
     pm_req_next = pm_req_q;
     idle_restart = 1'b0;
     resend_clear = 1'b0;
-    pm_send_set = 1'b0;
-    pm_send_ctl = LCTL_PM_NAK;
-    pm_send_state = PM_ACTIVE;
+    answer_set = 1'b0;
+    answer_ctl = LCTL_PM_NAK;
+    answer_state = PM_ACTIVE;
+    own_set = 1'b0;
     unique case (pm_fsm)
       PM_ST_ACTIVE: begin
         if (rx_pm_req) begin
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
           if (quiet && rx_target_ok) begin
-            pm_send_ctl       = LCTL_PM_ACK;
+            answer_ctl        = LCTL_PM_ACK;
             pm_fsm_next       = PM_ST_COMMIT;
             pm_target_next    = pm_rx_state;
             pm_initiator_next = 1'b0;
             pm_req_next       = pm_rx_state;
           end
         end else if (rx_pm_wake) begin
-          pm_send_set = 1'b1;
+          answer_set = 1'b1;
         end else if (quiet && pm_due) begin
-          pm_send_set    = 1'b1;
-          pm_send_ctl    = LCTL_PM_REQ;
-          pm_send_state  = due_target;
+          own_set        = 1'b1;
           pm_fsm_next    = PM_ST_REQUEST;
           pm_target_next = due_target;
           resend_clear   = 1'b1;
@@ -424,10 +445,10 @@ module sfx_link
       PM_ST_REQUEST: begin
         if (rx_pm_req && !own_wins) begin
           // crossing requests: the peer's wins and this end answers it
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
           if (quiet && rx_target_ok) begin
-            pm_send_ctl       = LCTL_PM_ACK;
+            answer_ctl        = LCTL_PM_ACK;
             pm_fsm_next       = PM_ST_COMMIT;
             pm_target_next    = pm_rx_state;
             pm_initiator_next = 1'b0;
@@ -443,18 +464,16 @@ module sfx_link
         end else if (rx_pm_nak && pm_rx_state == pm_target) begin
           pm_fsm_next  = PM_ST_ACTIVE;
           idle_restart = 1'b1;
-        end else if (!quiet) begin
-          pm_send_set  = 1'b1;
-          pm_send_ctl  = LCTL_PM_WAKE;
-          pm_fsm_next  = PM_ST_WITHDRAW;
-          idle_restart = 1'b1;
-          resend_clear = 1'b1;
-        end else if (rx_pm_wake) begin
-          pm_send_set = 1'b1;
-        end else if (resend_due) begin
-          pm_send_set   = 1'b1;
-          pm_send_ctl   = LCTL_PM_REQ;
-          pm_send_state = pm_target;
+        end else begin
+          answer_set = rx_pm_wake;
+          if (!quiet) begin
+            own_set      = 1'b1;
+            pm_fsm_next  = PM_ST_WITHDRAW;
+            idle_restart = 1'b1;
+            resend_clear = 1'b1;
+          end else begin
+            own_set = resend_due;
+          end
         end
       end
 
@@ -465,14 +484,10 @@ module sfx_link
       PM_ST_WITHDRAW: begin
         if ((rx_pm_nak && pm_rx_state == PM_ACTIVE) || seq_seen) begin
           pm_fsm_next = PM_ST_ACTIVE;
-        end else if (rx_pm_req) begin
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
-        end else if (rx_pm_wake) begin
-          pm_send_set = 1'b1;
-        end else if (resend_due) begin
-          pm_send_set = 1'b1;
-          pm_send_ctl = LCTL_PM_WAKE;
+        end else begin
+          answer_set   = rx_pm_req || rx_pm_wake;
+          answer_state = rx_pm_req ? pm_rx_state : PM_ACTIVE;
+          own_set      = resend_due;
         end
       end
 
@@ -486,21 +501,19 @@ module sfx_link
         end else if (ack_ok) begin
           pm_fsm_next = PM_ST_LOW;
         end else if (rx_pm_wake || rx_pm_nak || seq_seen) begin
+          // the responder confirms the withdrawal
           pm_fsm_next  = PM_ST_WAKE;
           pm_req_next  = PM_ACTIVE;
           idle_restart = 1'b1;
-          if (!pm_initiator && !rx_pm_nak) begin
-            pm_send_set   = 1'b1;
-            pm_send_state = pm_target;
-          end
+          answer_set   = !pm_initiator && !rx_pm_nak;
         end else if (rx_pm_req && !pm_initiator) begin
           // A repeated request means the acknowledgement was lost. A request
           // for another state, or an acknowledgement to this end, means the
           // ends disagree after crossing handshakes, and this end backs out.
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
           if (pm_rx_state == pm_target) begin
-            pm_send_ctl = LCTL_PM_ACK;
+            answer_ctl = LCTL_PM_ACK;
           end else begin
             pm_fsm_next  = PM_ST_WAKE;
             pm_req_next  = PM_ACTIVE;
@@ -509,11 +522,11 @@ module sfx_link
         end else if (rx_pm_req) begin
           // A request reaching a committed initiator means that the peer has
           // backed out, for example on a late NAK, so the PHY cannot enter.
-          pm_send_set   = 1'b1;
-          pm_send_state = pm_rx_state;
-          pm_fsm_next   = PM_ST_WAKE;
-          pm_req_next   = PM_ACTIVE;
-          idle_restart  = 1'b1;
+          answer_set   = 1'b1;
+          answer_state = pm_rx_state;
+          pm_fsm_next  = PM_ST_WAKE;
+          pm_req_next  = PM_ACTIVE;
+          idle_restart = 1'b1;
         end else if (rx_pm_ack && !pm_initiator && pm_rx_state != pm_target) begin
           pm_fsm_next  = PM_ST_WAKE;
           pm_req_next  = PM_ACTIVE;
@@ -579,24 +592,69 @@ module sfx_link
     end
   end
 
-  // HANDSHAKE FLIT
-  // One flit waits at a time and a newer one replaces it. A flit still
-  // waiting when the PHY enters is dropped, because both ends are committed.
+  // HANDSHAKE FLITS
+  // An answer and the own request or withdrawal wait in slots of their own,
+  // and the answer goes first. A newer answer replaces an older one. The own
+  // flit is dropped when the state moves on. Flits still waiting when the PHY
+  // enters are dropped, because both ends are committed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pm_flit_send  <= 1'b0;
-      pm_flit_ctl   <= LCTL_PM_NAK;
-      pm_flit_state <= PM_ACTIVE;
+      answer_send    <= 1'b0;
+      answer_ctl_q   <= LCTL_PM_NAK;
+      answer_state_q <= PM_ACTIVE;
     end else begin
-      if (pm_send_set) begin
-        pm_flit_send  <= 1'b1;
-        pm_flit_ctl   <= pm_send_ctl;
-        pm_flit_state <= pm_send_state;
-      end else if (pm_flit_sent || pm_entry) begin
-        pm_flit_send <= 1'b0;
+      if (answer_set) begin
+        answer_send    <= 1'b1;
+        answer_ctl_q   <= answer_ctl;
+        answer_state_q <= answer_state;
+      end else if (answer_sent || pm_entry) begin
+        answer_send <= 1'b0;
       end
     end
   end
+
+  // A withdrawal is sent at least once, also when a sequenced flit of the
+  // peer ends it first while a replay holds the slot.
+  assign withdraw_start = pm_fsm == PM_ST_REQUEST && pm_fsm_next == PM_ST_WITHDRAW;
+  assign own_keep = pm_fsm_next == PM_ST_REQUEST || pm_fsm_next == PM_ST_WITHDRAW ||
+      (wake_owed && own_wake && pm_fsm_next == PM_ST_ACTIVE);
+  assign own_send_next = own_keep && (own_set || (own_send && !own_sent));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_send  <= 1'b0;
+      own_wake  <= 1'b0;
+      wake_owed <= 1'b0;
+    end else begin
+      own_send  <= own_send_next;
+      wake_owed <= withdraw_start || (wake_owed && own_send_next && !(own_sent && own_wake));
+      if (own_set) begin
+        own_wake <= pm_fsm_next == PM_ST_WITHDRAW;
+      end
+    end
+  end
+
+  assign own_ctl = own_wake ? LCTL_PM_WAKE : LCTL_PM_REQ;
+  assign own_state = own_wake ? PM_ACTIVE : pm_target;
+
+  assign pm_flit_send = answer_send || own_send;
+  assign pm_flit_ctl = answer_send ? answer_ctl_q : own_ctl;
+  assign pm_flit_state = answer_send ? answer_state_q : own_state;
+  assign answer_sent = pm_flit_sent && answer_send;
+  assign own_sent = pm_flit_sent && !answer_send;
+
+  // LOW POWER PERIOD
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pm_down <= 1'b0;
+    end else if (pm_entry) begin
+      pm_down <= 1'b1;
+    end else if (pm_fsm == PM_ST_WAKE && ack_ok) begin
+      pm_down <= 1'b0;
+    end
+  end
+
+  assign pm_low = pm_entry || pm_down;
 
   assign pm_tx_on = pm_fsm == PM_ST_ACTIVE || pm_fsm == PM_ST_REQUEST ||
       pm_fsm == PM_ST_WITHDRAW || pm_fsm == PM_ST_COMMIT;
@@ -615,12 +673,15 @@ module sfx_link
   // The transmitter learns of the PHY's entry a cycle after phy_pm_ack, so
   // the flit already in its output register is masked here. The PHY carries
   // flits while it is active and during entry, up to its acknowledgement.
+  // A fall of phy_link_up, or a fatal error found by the receiver, stops the
+  // flit in the output register at once.
   assign lane_on = phy_pm_req == PM_ACTIVE ? phy_pm_ack : !phy_pm_ack;
-  assign phy_tx_valid = tx_valid && lane_on;
+  assign wire_on = lane_on && phy_link_up && !fatal;
+  assign phy_tx_valid = tx_valid && wire_on;
 
   // The link sends a flit in every slot while it is up and active.
   assign count_slot = phy_tx_valid;
-  assign count_data_first = tx_data_first && lane_on;
-  assign count_replayed = tx_replayed && lane_on;
+  assign count_data_first = tx_data_first && wire_on;
+  assign count_replayed = tx_replayed && wire_on;
 
 endmodule
