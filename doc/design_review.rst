@@ -402,10 +402,15 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        (protocol model ``quad-3addr-held``).
      - critical
      - An entry that owes a WbCancel for line A counts as free only for a
-       lookup of A (Sfax-SCB interface specification, Eviction).
+       lookup of A (Sfax-SCB interface specification, Eviction). The
+       eviction pool reports free entries that owe nothing apart from those
+       that owe a cancel, with the owed line. A self-snoop of the owed line
+       may look up without room and keeps that entry for its victim.
      - ``quad-3addr-held`` and its copy without the rule, which must deadlock
-       (``make model``), ``sys/model_owed_cancel_held``
-     - see the known issues of the README
+       (``make model``), ``sys/model_owed_cancel_held`` (the home's WB
+       credits held, no read of the set may complete before the cancel is
+       taken), the export snoop checker's owed-line assertion
+     - pass
    * - RR-22
      - The completion bound of the specification counted each wait for a
        shared entry pool as one round and a quad flit slot as one cycle, so it
@@ -438,10 +443,16 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        rule that makes it time out, so its requests toward the failed link
        could wait for good (found by reasoning, no test reaches it).
      - major
-     - None yet. The fatal link error section of the specification needs a
-       rule for the far end.
-     - none
-     - open
+     - A receiver that awaits a replay counts the replay requests it sends,
+       and every good flit restarts the count. When the time-out expires
+       after REPLAY_LIMIT + 1 requests, the link becomes fatal with
+       ERR_REPLAY_LIMIT, within (REPLAY_LIMIT + 2) x 128 + L + 16 cycles
+       (Sfax-SCB interface specification, Sequence numbers, acknowledgements
+       and replay). A far end that awaits no replay and has nothing
+       unacknowledged is still not covered, see the README.
+     - ``link/replay_await_limit``, ``link/replay_await_limit_l3``,
+       ``link/replay_await_quiet``, ``sys/far_fatal``, ``quad/far_fatal``
+     - pass
    * - RR-25
      - Quad: the testbench fabric kept combined snoop answers and writeback
        data from the bridge longer than the fairness bound, because the
@@ -468,3 +479,81 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - the unit runs of ``doc/synthesis.rst``, ``sys/lat_read_active``,
        ``sys/pm_wake``, ``sys/eff_*``
      - see ``doc/synthesis.rst``
+
+   * - RR-27
+     - A remote snoop whose first outbound search found a writeback holding
+       the line's data took it, and the outbound link engine sent it to the
+       home at once while the snoop's fabric broadcast was still queued for
+       the SNP port. The home granted the line again, and the late broadcast
+       took a new dirty copy, which was dropped, or left a sharer beside a
+       new owner.
+     - critical
+     - The first search takes the data and marks the writeback stale, but
+       the outbound entry holds it. After the combined response the snoop
+       entry releases it with the state of the broadcast's answer, or drops
+       it when the broadcast returned dirty data of its own.
+     - ``sys/rsnp_wb_cross_m``, ``sys/rsnp_wb_cross_o``,
+       ``quad/rsnp_wb_cross_m``, ``quad/rsnp_wb_cross_o``,
+       ``inbound/snoop_holds_wb_data``, ``out_tracker/wb_snoop_hold``,
+       ``out_tracker/wb_snoop_hold_units``
+     - pass
+   * - RR-28
+     - The outbound tracker's fabric data and fabric response ports picked the
+       lowest-numbered waiting entry. Allocation refills low entries first,
+       so under one egress credit returned B cycles after each use a higher
+       entry waited as long as the load lasted, and reads drained at a link
+       loss waited behind new error completions far past Tdrain.
+     - major
+     - All six picks of the outbound tracker (fabric data, fabric response,
+       link request, link response, link data, retirement) rotate from a
+       registered pointer. A checker assertion fails when a pick passes over
+       a waiting entry a whole round.
+     - ``sys/out_data_fair``, ``sys/drain_fair``, ``quad/out_data_fair``,
+       ``quad/drain_fair``, ``out_tracker/fair_data``,
+       ``out_tracker/fair_drain``
+     - pass. Reads parked on a deep wake list at a link loss can still drain
+       past Tdrain (``out_tracker/fair_drain_deep``, listed known)
+   * - RR-29
+     - Quad testbench: the platform reset lowered ``rst_n`` and
+       ``phy_link_up`` with blocking assignments at a clock edge, so the
+       lost-link monitor could see every link fall with its bridge out of
+       reset. It told the reference model that every link was lost, and the
+       model then rejected correct data after a lost link.
+     - major
+     - The reset and the link fall are driven with nonblocking assignments,
+       and the link rise after isolation at the falling edge. A testbench
+       fault, not an RTL one.
+     - ``quad/xsnp_three_holders_fall``, ``quad/bi_three_holders_fall``,
+       ``quad/reset_first_cycle``, ``quad/reset_bridge_alone_0`` to ``_3``
+     - pass
+   * - RR-30
+     - Message fields against the specification: SnpData, WbData and
+       WbCancel carried a nonzero home_tag, LRSP_ERR_COMP carried poison 0
+       and the entry's src_tag, LRSP_SNP_S carried state 0, and
+       LCTL_REPLAY_REQ for sequence number 0 carried payload 0x80.
+     - minor
+     - Each field is set as the message formats say. The testbench's port
+       rule monitors check the fields of every fabric and link message.
+     - ``sys/ports_home_tag``, ``sys/ports_err_comp``,
+       ``sys/ports_snoop_shared``, ``sys/ports_replay_wrap``,
+       ``inbound/snoop_shared_state``, ``link/replay_request_zero``
+     - pass
+   * - RR-31
+     - Link power states: the duo link asked for entry while an inbound entry
+       held the peer's REQ credit or waited for its CompAck; a committed
+       responder confirmed a withdrawal with LCTL_PM_NAK of the entered
+       state; one waiting handshake flit slot let an answer replace a
+       withdrawal or a due resend; a replay awaited at an entry was asked for
+       again after the exit; and the duo ``phy_tx_valid`` stayed high in the
+       cycle ``phy_link_up`` fell during an entry.
+     - major
+     - The peer's REQ and SNP messages are counted per link in both builds.
+       A withdrawal is confirmed with LCTL_PM_NAK(PM_ACTIVE). The answer and
+       the own request or withdrawal have their own slots. The receiver keeps
+       and starts no replay from the entry until the exit. ``phy_tx_valid``
+       is gated with ``phy_link_up``.
+     - ``sys/ports_entry_credits``, ``sys/ports_withdraw_nak``,
+       ``sys/ports_pm_race``, ``quad/ports_pm_race``,
+       ``sys/ports_replay_entry``, ``quad/ports_replay_entry``,
+       ``sys/ports_link_fall_entry``, ``link/pm_*``
+     - see the test lists
