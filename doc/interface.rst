@@ -146,6 +146,10 @@ port                dir  width  description
 ``phy_wake``        in   1      the far end has asked the PHY to leave standby or sleep
 ==================  ===  =====  ================================================================
 
+``phy_wake`` may be a one-cycle pulse or a level, and the bridge starts the exit
+in its first cycle high. ``phy_pm_ack`` follows a change of ``phy_pm_req``
+within one cycle.
+
 The quad build has the same ports as arrays over its three links, with a
 152-bit beat in place of the flit:
 
@@ -161,6 +165,10 @@ port                  dir  width        description
 ``phy_pm_ack``        in   3            PHY of link ``l`` is in the requested state
 ``phy_wake``          in   3            far end of link ``l`` has asked to leave standby or sleep
 ====================  ===  ===========  ===========================================================
+
+Link ``l`` occupies bits ``152 l + 151 : 152 l`` of ``phy_tx_data`` and
+``phy_rx_data``, bits ``2 l + 1 : 2 l`` of ``phy_pm_req`` and bit ``l`` of the
+one-bit ports.
 
 A flit crosses a quad link in two beats on consecutive cycles, beat 0 carrying
 flit bits 151:0 and beat 1 carrying bits 303:152, with the valid bit high for
@@ -378,7 +386,8 @@ I           RdShared, Data GRANT_S or GRANT_E  S or E      CompAck with ``tag`` 
 I           RdOwn, Data GRANT_M                M           CompAck
 S, O        Upgrade, Data GRANT_M              M           CompAck, data replaces the line
 S, O        Upgrade, Comp                      M           CompAck (from a home agent only, the bridge never sends Comp)
-any         ErrComp or Data GRANT_ERR          unchanged   none, poisoned data is never installed
+any         ErrComp                            unchanged   none
+any         Data GRANT_ERR                     unchanged   CompAck, the data is never installed
 E           store                              M           none
 E, S        eviction                           I           none (silent)
 M, O        eviction                           M, O        WbReq
@@ -636,7 +645,8 @@ good CRC is handled as follows:
 
 A flit with a bad CRC is dropped whole. On the first dropped flit (bad CRC or
 unexpected ``seq``) the receiver sends one LCTL_REPLAY_REQ with the expected
-number and sends no other replay request until the expected flit arrives or the
+number, within 24 flit slots of the drop, and sends no other replay request
+until the expected flit arrives or the
 replay time-out of 128 cycles (2 x ``REPLAY_DEPTH``) expires. It then sends the
 request again and restarts the time-out. Every ack it sends is the last number
 accepted in order, 127 before the first.
@@ -645,8 +655,10 @@ On LCTL_REPLAY_REQ(n) the transmitter resends every unacknowledged flit from
 ``n`` on, in order (go-back-N), with the same ``seq``, payload and trailer
 fields, except a fresh ``ack`` and a recomputed CRC. A request for the next
 number to be sent, or for a number outside the unacknowledged window, needs no
-resend and is ignored. A new request during a replay restarts the replay from
-its own number.
+resend and is ignored. A requested replay starts within 24 flit slots of the
+request. A new request during a replay restarts the replay from its own
+number, and a replay under way may go on over flits that an ack frees
+meanwhile.
 
 A flit that is lost whole, with no sequenced flit behind it, leaves the receiver
 nothing to detect. The transmitter therefore keeps an ack time-out of 112 cycles
@@ -927,7 +939,9 @@ eviction of V                      V valid                LSNP_INV to every hold
 =================================  =====================  ==================================  ===================  =====================
 
 The home agent grants E to a RdShared only on an SNP_I answer, so the "owner R if
-E" write follows the grant in the Data. An owner socket that was snooped shared
+E" write follows the grant in the Data. A DMETA_POISON answer to LSNP_SHARED
+leaves the responder recorded as a sharer, and after LSNP_INV it is recorded
+invalid. An owner socket that was snooped shared
 keeps the line in O in one cache, and that cache's later writeback is stale at
 the home bridge because the socket is no longer the recorded owner.
 
@@ -996,7 +1010,10 @@ review.
        (SRCH_DATA)
      - The snoop takes the data, answers with data flits and state I, and
        marks the writeback stale. The writeback then answers LRSP_WB_PULL with
-       LRSP_WB_CANCEL, or frees on LRSP_WB_COMP.
+       LRSP_WB_CANCEL, or frees on LRSP_WB_COMP. If the writeback frees on
+       LRSP_WB_COMP before the answer leaves, the snoop answers LRSP_SNP_I. The
+       home completes a writeback as stale only when it already holds the
+       line's value.
    * - a remote snoop of A at R, the writeback data already pulled (SRCH_SENT)
      - Not expected, because the home agent locks A between WbGo and the data.
        The snoop is answered from the local caches.
@@ -1114,7 +1131,7 @@ Pool waits are counted in rounds. When ``u`` contexts in all compete for
 its own included. The
 terms, in cycles, with ``F`` = 1 for duo and 2 for quad (cycles per flit
 slot), ``c_REQ``, ``c_SNP`` and ``c_RSP`` the link credits and ``IN`` the
-inbound entries of one link (64 duo, 21 quad):
+inbound entries of the bridge over all its links (64 duo, 3 x 21 = 63 quad):
 
 .. list-table::
    :header-rows: 1
@@ -1267,9 +1284,9 @@ count at every such flit. Entry is considered when the count reaches
 hold:
 
 * ``CTRL.pm_enable`` is set;
-* no tracker, snoop or eviction entry waits on the link;
-* all credits of the link have returned in both directions, so no credit is
-  owed to the peer;
+* no tracker, snoop or eviction entry holds a credit of the link or waits on
+  it;
+* all credits of the link are back in both directions;
 * the replay buffer is empty and no replay is being sent.
 
 A threshold of zero disables its state. If ``SLEEP_IDLE`` is not above
@@ -1290,6 +1307,10 @@ The two ends agree on entry with link flits. These are unsequenced, resent every
    entry is the commit point. It raises ``phy_pm_ack`` at both ends, and both
    transmitters stop.
 
+From its commit to ``phy_pm_ack`` the transmitter sends idle and link flits in
+every flit slot, except in the three cycles after it changes ``phy_pm_req``,
+in which it may send nothing.
+
 Before it is committed, a side may abort. A responder aborts by answering
 LCTL_PM_NAK. The initiator withdraws with LCTL_PM_WAKE and returns to normal
 operation at once, resending LCTL_PM_WAKE until it sees LCTL_PM_NAK or a
@@ -1307,7 +1328,9 @@ other end answers it as responder.
 A few rules settle races in the handshake:
 
 * A withdrawal ends on an LCTL_PM_NAK that carries PM_ACTIVE, or on a sequenced
-  flit from the responder.
+  flit from the responder. An initiator that withdraws before its LCTL_PM_REQ
+  has left may still send LCTL_PM_WAKE, and an end with no entry in progress
+  answers it with LCTL_PM_NAK(PM_ACTIVE).
 * A request is declined only by an LCTL_PM_NAK that carries its own target.
 * A committed responder backs out when it receives a request or an
   acknowledgement for another state.
@@ -1344,9 +1367,10 @@ Tracker clock gating
 
 The 64 entries of each tracker form 8 groups of 8. The state flops of a group
 run on a clock gated by the group's enable, through ``sfx_clock_gate``, which
-maps to the library's integrated clock-gate cell. A group is enabled while any
-of its entries is valid or is being allocated, or while its bit of
-``CTRL.group_force_on`` is set. Allocation takes the lowest free entry, so a
+maps to the library's integrated clock-gate cell. A group's clock runs only in
+the cycles in which one of its entries is allocated, changes state or frees,
+and while its bit of ``CTRL.group_force_on`` is set. Allocation takes the
+lowest free entry, so a
 light load keeps the upper groups gated.
 
 Filter retention
@@ -1464,7 +1488,9 @@ drained:
   the home agent gets FRSP_SNP_POISON;
 * new requests for lines homed on that socket complete with FRSP_ERR_COMP.
 
-Only a reset clears the state.
+A message of that link that the receiver took before the error but that reaches
+its unit after the drain is dropped and logged as ERR_NO_ENTRY. Only a reset
+clears the state.
 
 A fatal link error ends coherence across that link, with the socket at its far
 end (the lost socket). From the error on, the copies that the lost socket holds
@@ -1537,8 +1563,9 @@ log was last cleared is captured with its source and line address.
      - yes
    * - ERR_REMOTE_ERROR
      - 8
-     - request completed with an error by the peer
-     - FRSP_ERR_COMP, or GRANT_ERR data for a drained read, to the requester
+     - LRSP_ERR_COMP from the peer, or a read drained at a fatal link error
+     - FRSP_ERR_COMP, or GRANT_ERR data for a drained read, to the requester.
+       GRANT_ERR data from the peer is passed on without this error
      - no
 
 An APB access to an unmapped or unaligned address completes with
@@ -1573,7 +1600,7 @@ STATUS                         1 isolated                  RO    see text       
 STATUS                         6:4 link_up                 RO    port           ``phy_link_up`` per link
 STATUS                         10:8 link_fatal             RO    0              fatal link error per link
 STATUS                         21:16 link_pm               RO    0              ``pm_state_e`` of link ``l`` in bits 17+2l:16+2l 
-CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep
+CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep, clearing it wakes every link in standby or sleep
 CTRL                           15:8 group_force_on         RW    0              keep tracker group ``g`` clocked in both trackers
 ROTATE_QUANTUM         0x020   15:0                        RW    1              allocations between pointer advances, 0 acts as 1
 REPLAY_LIMIT           0x024   7:0                         RW    8              resends of one flit before a fatal link error
@@ -1612,7 +1639,9 @@ Notes on the fields:
   LINK_REPLAYED counts sequenced flits of any kind sent again. A slot counts in
   LINK_SLOTS when the link hands a flit to the PHY, which it does in every slot
   while the link is up, not fatal, not isolated and the PHY is in PM_ACTIVE.
-  The exit cycles before ``phy_pm_ack`` do not count.
+  The exit cycles before ``phy_pm_ack`` do not count. A data flit whose slot
+  starts in the cycle in which ``phy_link_up`` falls may be counted in
+  LINK_DATA_FIRST.
   The duo build has only link 0, so its link 1 and link 2 blocks (0x220 to
   0x250) are unmapped.
 * ERR_CRC sets its sticky bit and counts in ``CRC_COUNT`` only. It is neither
@@ -1696,7 +1725,9 @@ repeats the fresh measurement with a 24-cycle PHY.
 Execution skew is the measure of section 7.3.4 of the same thesis. The 16
 requesters of R start together, each issues 100 RdShared requests for distinct
 remote lines, and their queues stay full, so the 64 outbound entries are all in
-use. ``T_r`` is the cycle of the last completion of requester ``r``, counted
+use. The fabric's one REQ port delivers the waiting requests oldest first, so
+the queues fill in requester order at the start. ``T_r`` is the cycle of the
+last completion of requester ``r``, counted
 from the start, and the skew is ``(max T_r - min T_r) / max T_r`` with the
 register defaults.
 
