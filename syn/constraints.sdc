@@ -36,11 +36,32 @@ set output_min -10
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
+# CLOCK REFERENCE
+# The flops on the other side of a port sit on the bridge's own clock tree,
+# so the port delays are taken from the clock arrival at one flop of the unit
+# that clk drives directly, not from the ideal edge. Measured from the ideal
+# edge, every input would have to cover the whole insertion delay of the
+# unit's tree in hold, and every output would get it as extra setup margin.
+# Before clock tree synthesis the arrival is zero and nothing changes.
+set reference_args {}
+if {[llength $clock_port] > 0} {
+  set clock_pins [all_registers -clock_pins -edge_triggered]
+  foreach pin [get_pins -quiet -of_objects [get_nets -quiet clk]] {
+    if {[lsearch -exact $clock_pins $pin] >= 0} {
+      set reference_args [list -reference_pin $pin]
+      break
+    }
+  }
+  if {[llength $reference_args] == 0} {
+    error "constraints.sdc: no flop is clocked directly by clk"
+  }
+}
+
 # DATA PORTS
-set_input_delay -clock clk -max $input_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_input_delay -clock clk -max $input_max {*}$reference_args $data_inputs
+set_input_delay -clock clk -min $input_min {*}$reference_args $data_inputs
+set_output_delay -clock clk -max $output_max {*}$reference_args [all_outputs]
+set_output_delay -clock clk -min $output_min {*}$reference_args [all_outputs]
 
 # RESET
 # rst_n drives every flop through one net until repair_design buffers it after
@@ -49,6 +70,6 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # and times the data pins only. Every flow stage times it with the same budget
 # as the data pins.
 if {[llength $reset_ports] > 0 && ![info exists ::sfx_before_placement]} {
-  set_input_delay -clock clk -max $input_max $reset_ports
-  set_input_delay -clock clk -min $input_min $reset_ports
+  set_input_delay -clock clk -max $input_max {*}$reference_args $reset_ports
+  set_input_delay -clock clk -min $input_min {*}$reference_args $reset_ports
 }

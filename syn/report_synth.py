@@ -109,8 +109,11 @@ PATH_SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((VIOLATED|MET)\)$")
 SETUP_WARNING = re.compile(r"^Warning: There (?:is|are) \d+ .*\.$")
 SETUP_ITEM = re.compile(r"^\s+\S+.*$")
 ROUTED = re.compile(r"^routed ([01])$")
+SIZE = re.compile(r"^(cells|macros) (\d+) area ([0-9.]+)$")
+DRC_TYPE = re.compile(r"^violation type: (.+)$")
+DRC_DETAIL = re.compile(r"^\s+(srcs:.*|bbox = .*)$")
 
-CHECKS = (("max", "WC"), ("min", "BC"))
+CHECKS = (("max", "WC"), ("max", "BC"), ("min", "WC"), ("min", "BC"))
 KINDS = ("worst", "failing", "paths")
 
 
@@ -137,7 +140,7 @@ def split_sections(path):
     expected = [f"{check} {scene} {kind}" for check, scene in CHECKS for kind in KINDS]
     expected += ["setup", "end"]
     if design.group(2) != "synth":
-        expected.append("route")
+        expected += ["route", "size"]
     missing = [name for name in expected if name not in sections]
     if missing:
         raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
@@ -229,6 +232,30 @@ def parse_route(lines):
     return values[0]
 
 
+def parse_size(lines):
+    values = {}
+    for where, line in lines:
+        match = SIZE.match(line)
+        if not match or match.group(1) in values:
+            raise ReportError(f"{where}: line not understood: {line!r}")
+        values[match.group(1)] = (int(match.group(2)), float(match.group(3)))
+    if set(values) != {"cells", "macros"}:
+        raise ReportError("size section must hold a cells and a macros line")
+    return values
+
+
+def count_drc(path):
+    if not path.exists():
+        raise ReportError(f"{path}: router DRC report missing")
+    violations = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if DRC_TYPE.match(line):
+            violations += 1
+        elif line.strip() and not DRC_DETAIL.match(line):
+            raise ReportError(f"{path}:{number}: line not understood: {line!r}")
+    return violations
+
+
 def parse_timing(path):
     (design, stage), sections = split_sections(path)
     timing = {"design": design, "stage": stage, "checks": {}}
@@ -241,6 +268,7 @@ def parse_timing(path):
         timing["checks"][(check, scene)] = {"worst": worst, "failing": failing, "paths": paths}
     timing["setup"] = parse_setup(sections["setup"])
     timing["routed"] = parse_route(sections["route"]) if stage != "synth" else None
+    timing["size"] = parse_size(sections["size"]) if stage != "synth" else None
     return timing
 
 
@@ -304,16 +332,25 @@ def synth(args):
 
 
 def pnr(args):
+    modules = parse_stat(args.stat)
     timing = parse_timing(args.timing)
-    if not args.drc.exists():
-        raise ReportError(f"{args.drc}: router DRC report missing")
-    violations = sum(1 for line in args.drc.read_text().splitlines() if line.startswith("violation type:"))
+    violations = count_drc(args.drc)
+    top = modules.get(timing["design"])
+    if top is None:
+        raise ReportError(f"{args.stat}: no statistics for {timing['design']}")
+    (cells, cell_area), (macros, macro_area) = timing["size"]["cells"], timing["size"]["macros"]
+    print(f"design {timing['design']}: {top['cells']} cells after synthesis, {cells} cells and"
+          f" {macros} macros after layout, area {cell_area:.1f} um^2 in cells and {macro_area:.1f} um^2 in macros")
     print(f"design {timing['design']}: {violations} router DRC violations,"
           f" {'all nets routed' if timing['routed'] else 'unrouted nets'}")
     print_timing(timing, args.limit)
-    failed = violations > 0 or not timing["routed"]
+
+    # Unconstrained endpoints, unclocked flops and every other check_setup
+    # finding fail the layout, because their paths are not timed.
+    failed = violations > 0 or not timing["routed"] or bool(timing["setup"])
     for result in timing["checks"].values():
-        failed |= result["worst"] is None or result["worst"] < 0
+        failed |= result["worst"] is None or result["worst"] < 0 or bool(result["failing"])
+    print(f"design {timing['design']}: {'FAIL' if failed else 'pass'}")
     return 1 if failed else 0
 
 
@@ -326,6 +363,7 @@ def main():
     synth_parser.add_argument("--memories", type=pathlib.Path, required=True)
     synth_parser.add_argument("--limit", type=int, default=20)
     pnr_parser = sub.add_parser("pnr")
+    pnr_parser.add_argument("--stat", type=pathlib.Path, required=True)
     pnr_parser.add_argument("--timing", type=pathlib.Path, required=True)
     pnr_parser.add_argument("--drc", type=pathlib.Path, required=True)
     pnr_parser.add_argument("--limit", type=int, default=20)

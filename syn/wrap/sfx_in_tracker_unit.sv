@@ -2,9 +2,12 @@
 module sfx_in_tracker_unit
   import sfx_pkg::*;
 #(
-    parameter  int SOCKETS    = 2,
-    localparam int LINKS      = SOCKETS - 1,
-    localparam int ERR_EVENTS = 6             // one per error condition of the tracker
+    parameter  int SOCKETS       = 2,
+    parameter  int ENTRIES       = IN_ENTRIES,
+    parameter  int ACK_SLOTS     = ACK_ENTRIES,
+    parameter  int SNOOP_ENTRIES = RSNP_ENTRIES,
+    localparam int LINKS         = SOCKETS - 1,
+    localparam int ERR_EVENTS    = 6             // one per error condition of the tracker
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -194,10 +197,28 @@ module sfx_in_tracker_unit
 
   err_event_t err_unit[ERR_EVENTS];
 
-  // The group clocks are the unit clock here, because the clock gates sit
-  // outside the unit and are timed with the bridge.
+  // GROUP CLOCK GATES
+  // The enables are those of sfx_power_mgr, so that the group clocks reach
+  // the entry flops through the ICG cells as they do in the bridge.
+  logic [GROUPS-1:0] group_enable;
+  logic [GROUPS-1:0] group_clk;
+
+  assign group_enable = group_req | cfg.group_force_on | {GROUPS{!rst_n}};
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    sfx_clock_gate u_gate (
+        .clk    (clk),
+        .en     (group_enable[g]),
+        .test_en(1'b0),
+        .gclk   (group_clk[g])
+    );
+  end
+
   sfx_in_tracker #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS      (SOCKETS),
+      .ENTRIES      (ENTRIES),
+      .ACK_SLOTS    (ACK_SLOTS),
+      .SNOOP_ENTRIES(SNOOP_ENTRIES)
   ) u_unit (
       .clk(clk),
       .rst_n(rst_n),
@@ -205,7 +226,7 @@ module sfx_in_tracker_unit
       .link_usable(link_usable),
       .filter_ready(filter_ready),
       .group_req(group_req),
-      .group_clk({GROUPS{clk}}),
+      .group_clk(group_clk),
       .link_req_in(link_req_in.dst),
       .link_snp_in(link_snp_in.dst),
       .link_rsp_in(link_rsp_in.dst),

@@ -3,6 +3,7 @@ module sfx_out_tracker_unit
   import sfx_pkg::*;
 #(
     parameter  int SOCKETS    = 2,
+    parameter  int ENTRIES    = OUT_ENTRIES,
     localparam int LINKS      = SOCKETS - 1,
     localparam int ERR_EVENTS = 5
 ) (
@@ -128,17 +129,33 @@ module sfx_out_tracker_unit
   assign link_dat_in.data  = link_dat_in_data;
   assign link_dat_in_ready = link_dat_in.ready;
 
-  // The group clocks are the unit clock here, because the clock gates sit
-  // outside the unit and are timed with the bridge.
+  // GROUP CLOCK GATES
+  // The enables are those of sfx_power_mgr, so that the group clocks reach
+  // the entry flops through the ICG cells as they do in the bridge.
+  logic [GROUPS-1:0] group_enable;
+  logic [GROUPS-1:0] group_clk;
+
+  assign group_enable = group_req | cfg.group_force_on | {GROUPS{!rst_n}};
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    sfx_clock_gate u_gate (
+        .clk    (clk),
+        .en     (group_enable[g]),
+        .test_en(1'b0),
+        .gclk   (group_clk[g])
+    );
+  end
+
   sfx_out_tracker #(
-      .SOCKETS(SOCKETS)
+      .SOCKETS(SOCKETS),
+      .ENTRIES(ENTRIES)
   ) u_out_tracker (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
       .link_usable(link_usable),
       .group_req  (group_req),
-      .group_clk  ({GROUPS{clk}}),
+      .group_clk  (group_clk),
       .arb        (arb),
       .fab_rsp_in (fab_rsp_in.dst),
       .fab_dat_in (fab_dat_in.dst),
