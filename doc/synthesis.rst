@@ -16,9 +16,10 @@ Flow set-up
 -----------
 
 Every run reads ``syn/config.mk`` and ``syn/constraints.sdc``. A unit config
-``syn/config_<unit>.mk`` sets the top, in some cases a flat-port unit top and
-a die size, and then includes ``syn/config.mk``, so sources, constraints and
-flow settings are the same for every unit.
+``syn/config_<unit>.mk`` sets the top, in some cases a flat-port unit top,
+reduced entry or set counts and a die size, and then includes
+``syn/config.mk``, so sources, constraints and flow settings are the same for
+every unit.
 
 =========================  ================================  =================================================
 setting                    value                             reason
@@ -75,6 +76,15 @@ Every input except the clock is driven by a ``BUFx2_ASAP7_75t_R``, and every
 output carries 4 fF. There are no false paths, multicycle paths or other
 timing exceptions.
 
+The port delays are taken from the clock arrival at one flop of the unit that
+``clk`` drives directly (``-reference_pin``), not from the ideal clock edge.
+In the bridge the flop on the other side of a port sits on the same clock
+tree. Taken from the ideal edge, every input would have to cover the whole
+insertion delay of the unit's tree in hold after clock tree synthesis, and
+every output would gain it as setup margin. Before clock tree synthesis the
+arrival is zero, so the synthesis timing does not change. The constraints
+stop with an error when ``clk`` drives no flop directly.
+
 ``rst_n`` reaches every flop through one net until ``repair_design`` buffers
 it after global placement, so its delay means nothing before then. The
 pre-placement timing of ``syn/run_synth.sh synth`` sets
@@ -93,9 +103,11 @@ Running
 ``make synth`` and ``make pnr`` call ``syn/run_synth.sh``, which needs
 ``FLOW_HOME`` and ``openroad`` on the path. It takes a lock on
 ``build/syn/.lock`` and stops if another flow run holds it, because runs share
-the flow folders. A unit is run with its config as an argument, for example
-``syn/run_synth.sh synth syn/config_sfx_in_tracker.mk``, and several configs
-are run in turn. None of these targets runs in CI.
+the flow folders. Every run starts with the flow's ``clean_all``, so no stage
+of an earlier run is reused. A unit is run with its config as an argument, for
+example ``syn/run_synth.sh pnr syn/config_sfx_link_tx.mk``. With several
+configs each one runs even after an earlier one failed, and the script fails
+if any of them did. None of these targets runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -115,16 +127,20 @@ are run in turn. None of these targets runs in CI.
        once, a latch
    * - ``make synth``
      - the flow's ``synth`` target on ``syn/config.mk`` (top ``sfx_duo``),
-       then setup at WC and hold at BC on the unplaced netlist with ideal
+       then setup and hold at WC and at BC on the unplaced netlist with ideal
        clocks
-     - an unreadable report or an unmapped cell, never negative slack,
-       because the full design is timed to find the paths to fix
+     - a missing or unreadable report or section, an unparsed line or an
+       unmapped cell, never negative slack, because the full design is timed
+       to find the paths to fix
    * - ``make pnr``
-     - the flow's ``finish`` target for ``syn/config_sfx_link_crc16.mk`` and
-       ``syn/config_sfx_out_alloc.mk``, then setup at WC and hold at BC with
+     - the flow's ``finish`` target for every unit config of the table in
+       Unit configs, smallest first, then setup and hold at WC and at BC with
        propagated clocks and the extracted parasitics of ``6_final``
-     - an unreadable report, a router DRC violation, an unrouted net, or
-       negative or missing setup or hold slack
+     - a missing or unreadable report or section, an unparsed line, a
+       router DRC violation, an unrouted net, missing or negative setup or
+       hold slack (an endpoint listed at 0.0 ps included), or any
+       ``check_setup`` finding, such as an unconstrained endpoint or an
+       unclocked flop
 
 In ``make size`` cells are Yosys generic gates before technology mapping, and
 each macro counts as one cell. Flops are flop bits after the flop arrays have
@@ -134,15 +150,54 @@ before mapping (the same measure as ``make elab``).
 Unit configs
 ~~~~~~~~~~~~
 
-Only ``config_sfx_link_crc16.mk`` (30 x 30 um, set by its 304 pins) and
-``config_sfx_out_alloc.mk`` (40 x 40 um, set by about 700 pins) set a die
-size. The other configs serve synthesis and timing. Those of the sharer
-filter and the two link units take the unit itself as the top. The stream
-interface is typed, so the outbound tracker, the inbound tracker and the export
-snoop engine get a flat-port top in ``syn/wrap/`` (``sfx_<unit>_unit``) that
-turns each stream into ``_valid``, ``_data`` and ``_ready`` ports. In those
-tops the tracker group clocks are tied to ``clk``, because the clock gates
-belong to the bridge.
+``make pnr`` lays out every unit config below in this order. A unit of at most
+40,000 cells at full size is laid out whole. A larger one is laid out with the
+entry or set counts that its config passes to the top as parameters
+(``VERILOG_TOP_PARAMS``). These are the smallest counts that the unit and the
+RAM wrappers accept with every group clock gate in use, because none of the
+large units comes below 40,000 cells with them. Only the CRC tree (30 x 30 um, set by its 304 pins)
+and the allocator (40 x 40 um, about 700 pins) set a die size, and every other
+unit takes a core utilization of 40 %.
+
+======================  ===========  ===========  ============================================
+config                  cells, full  cells, size  layout size
+======================  ===========  ===========  ============================================
+``sfx_link_crc16``      1,063        1,063        full
+``sfx_phy_beat``        1,508        1,508        full
+``sfx_power_mgr``       2,355        2,355        full, with the 16 tracker clock gates
+``sfx_out_alloc``       not run      not run      full
+``sfx_link_switch``     7,603        7,603        full, three links
+``sfx_cfg``             9,581        9,581        full
+``sfx_link_tx``         19,616       19,616       full, with the replay buffer macros
+``sfx_link_rx``         31,877       31,877       full
+``sfx_fabric_port``     40,224       40,224       full, the unit has no size parameter
+``sfx_out_tracker``     109,215      52,416       8 entries (``ENTRIES``), one per group, with
+                                                  the 8 group clock gates
+``sfx_sharer_filter``   50,092       not run      16 sets, ways in flops, full pin table
+``sfx_in_tracker``      190,560      not run      8 request entries, 8 CompAck slots, 16
+                                                  remote snoop entries, with the 8 group
+                                                  clock gates
+``sfx_export_snoop``    151,811      not run      8 foreign and 16 eviction entries
+``sfx_link_quad``       62,039       62,039       full, the unit has no size parameter
+======================  ===========  ===========  ============================================
+
+Cells at full size are those of the synthesis runs in Timing of each unit,
+and cells at the layout size those of the flow's synthesis in ``make pnr``.
+Sizes between these do not fit the RAM wrappers, because 16 entries of
+either tracker would need a 32-row buffer, for which ``sfx_ram_1r1w`` has no
+macro. Most of the outbound tracker does not scale with its entries, so 8
+entries still take 52,416 cells. The export snoop engine keeps the 64
+contexts of the inbound entries, and the filter keeps its 120-slot pin table,
+so both are expected to stay above 40,000 cells too. The quad link has no
+size parameter.
+
+The sharer filter and the link units take the unit itself as the top. The
+stream interface is typed, so the outbound tracker, the inbound tracker and
+the export snoop engine get a flat-port top in ``syn/wrap/``
+(``sfx_<unit>_unit``) that turns each stream into ``_valid``, ``_data`` and
+``_ready`` ports. The tracker tops also contain the 8 group clock gates with
+the enables of the power manager, so the entry flops are clocked through the
+ICG cells as in the bridge.
 
 Reports and checks
 ~~~~~~~~~~~~~~~~~~
@@ -152,8 +207,9 @@ A flow run writes ``results/``, ``reports/`` and ``logs/`` below
 ``sfx_duo`` or the unit name. After the flow, ``syn/run_synth.sh`` times the
 result with OpenSTA in the flow's own environment and writes
 ``sfx_timing.rpt`` into the reports folder. It holds the worst endpoint, every
-failing endpoint and the three worst paths for setup at WC and hold at BC,
-the ``check_setup`` findings, and after layout whether every net is routed.
+failing endpoint and the three worst paths for setup and for hold at WC and at
+BC, the ``check_setup`` findings, and after layout whether every net is routed
+and the count and area of cells and macros, tap and fill cells not counted.
 ``syn/report_synth.py`` reads it, writes ``sfx_summary.txt`` beside it and
 checks the following:
 
@@ -165,8 +221,8 @@ checks the following:
   area, sequential area, the count of each macro, every array above 4,096
   bits held in flops (from ``mem.json``), and the failing endpoints grouped
   by start and end unit with the 20 worst.
-- After layout it counts the violations in ``5_route_drc.rpt`` and fails as
-  given in the table above.
+- After layout it counts the violations in ``5_route_drc.rpt``, whose lines
+  must match a known form too, and fails as given in the table above.
 
 Results
 -------
@@ -224,8 +280,10 @@ Timing of each unit
 ~~~~~~~~~~~~~~~~~~~
 
 Each unit was run alone as ``syn/run_synth.sh synth syn/config_<unit>.mk``,
-the script of ``make synth`` with a unit config. Slack is before placement, at
-WC for setup and at BC for hold, data pins only. Most of these runs shared an
+the script of ``make synth`` with a unit config, at full size on the commit
+given. The configs of the two trackers, the filter and the export snoop
+engine now hold the reduced layout sizes. Slack is before placement, at WC
+for setup and at BC for hold, data pins only. Most of these runs shared an
 8-core machine with simulation jobs at a load average of 20 to 30, which
 changes the run time but not the figures. The quad link config takes the
 link with the quad build's parameters (4 sockets, two-cycle flit slots, the
@@ -324,26 +382,54 @@ The cell count is 3.8 times the plan's estimate of about 150,000.
 Unit layout
 ~~~~~~~~~~~
 
-``sfx_link_crc16`` is the only unit laid out so far. It was run as
-``syn/run_synth.sh pnr syn/config_sfx_link_crc16.mk``, the first unit of
-``make pnr``, and timed after routing with extracted parasitics and
-propagated clocks.
+Each unit was run alone as ``syn/run_synth.sh pnr syn/config_<unit>.mk``, the
+script of ``make pnr`` with one config, at ``NUM_CORES=2`` on an 8-core
+machine shared with simulation jobs. Slack is after routing, with extracted
+parasitics and propagated clocks. Cells and area after layout count logic
+cells, port buffers, clock tree and hold buffers, not tap and fill cells, and
+macros are given apart.
 
-=======================  ===================================================================
-item                     ``make pnr`` (first unit), commit not recorded, added in 1ef62f7
-=======================  ===================================================================
-cells after synthesis    1,063 XOR and XNOR cells, 175.2 um²
-cells after layout       1,367 logic cells and port buffers and 258 tap cells, 205 um²,
-                         26 % of the core, fill cells not counted
-router DRC violations    0
-unrouted nets            none
-setup at WC              +173.2 ps (``message[223]`` to ``crc[11]``)
-hold at BC               +88.4 ps (``message[257]`` to ``crc[3]``)
-=======================  ===================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 17 9 9 9 8 8 8 8 6 7 11
 
-The CRC tree meets 600 MHz inside the 667 ps that the port budgets leave a
-port-to-port path. In the link it sits between flops and gets the whole
-period.
+   * - unit
+     - cells after synthesis
+     - cells after layout
+     - area (um²)
+     - setup WC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - hold BC (ps)
+     - DRC
+     - unrouted nets
+     - commit
+   * - ``sfx_phy_beat``
+     - 1,508
+     - 2,209
+     - 271.6
+     - +477.3
+     - +574.8
+     - +43.5
+     - +38.5
+     - 0
+     - 0
+     - df95dda
+   * - ``sfx_power_mgr``
+     - 2,355
+     - 2,967
+     - 351.1
+     - +297.8
+     - +319.1
+     - +10.3
+     - +1.9
+     - 0
+     - 0
+     - df95dda
+
+The power manager places the 16 tracker clock gates, but in this unit their
+outputs are ports, so the gated clock trees and the entry flops behind them
+are not part of its timing.
 
 Read latency
 ------------
@@ -422,9 +508,11 @@ Not yet run
 - Synthesis, timing, size and layout of the quad build. Its own units (the
   beat adapter, the link switch with three links and the quad link) are timed
   alone above.
-- Layout of every unit except the CRC tree. ``sfx_out_alloc`` is set up as the
-  second unit of ``make pnr`` but has not been run, and the unit tops of
-  ``syn/wrap`` have no die size.
+- Layout of every unit that is not in the table of Unit layout. Neither
+  tracker has been laid out with its group clock gates, because the smallest
+  outbound tracker takes 52,416 cells, and the inbound tracker, the filter
+  and the export snoop engine have not been synthesized at their layout
+  sizes.
 - A full duo synthesis of the pipelined RTL (after f056210).
 - The gate-level test of the synthesized netlist, and the check that it
   leaves reset with every control output known.

@@ -14,13 +14,13 @@ pnr_units=(
   sfx_out_alloc
   sfx_link_switch
   sfx_cfg
-  sfx_out_tracker
   sfx_link_tx
   sfx_link_rx
   sfx_fabric_port
-  sfx_export_snoop
-  sfx_in_tracker
+  sfx_out_tracker
   sfx_sharer_filter
+  sfx_in_tracker
+  sfx_export_snoop
   sfx_link_quad
 )
 
