@@ -216,13 +216,15 @@ checks the following:
 - Every line of the Yosys statistics and of the timing report matches a known
   form, and every section is present, or the script exits with an error.
 - The worst slack agrees with the failing list. A listed endpoint at 0.0 ps
-  is accepted, because slack is printed with one decimal.
+  passes this check, because slack is printed with one decimal, but fails a
+  layout.
 - After synthesis no cell may be left unmapped. The summary gives cells,
   area, sequential area, the count of each macro, every array above 4,096
   bits held in flops (from ``mem.json``), and the failing endpoints grouped
   by start and end unit with the 20 worst.
 - After layout it counts the violations in ``5_route_drc.rpt``, whose lines
-  must match a known form too, and fails as given in the table above.
+  must match a known form too, gives the cells after synthesis and after
+  layout, and fails as given in the table above.
 
 Results
 -------
@@ -335,8 +337,10 @@ quad link          -1.9    248        the receiver's payload flops into the hold
 =================  ======  =========  ===================================================
 
 A register in front of a macro still leaves a flop-to-macro path of about -2
-ps, so these are left for the hold repair after placement. The fabric port's
-input paths have only the 30 ps minimum input delay in front of the macro.
+ps, so these are left for the hold repair after placement. With propagated
+clocks the skew to the macro clock pins adds to it (see Unit layout). The
+fabric port's input paths have only the 30 ps minimum input delay in front of
+the macro.
 
 A few unit outputs stay combinational on purpose, and the full run must show
 that they pass with their real neighbours: the fabric port's egress ready
@@ -431,6 +435,23 @@ The power manager places the 16 tracker clock gates, but in this unit their
 outputs are ports, so the gated clock trees and the entry flops behind them
 are not part of its timing.
 
+``sfx_link_tx`` did not finish. It was stopped in detailed routing after 77
+minutes, at the start of the router's second pass, with 5,376 violations
+left after the first. Its best figures are those after the repair at global
+routing, with estimated parasitics: setup +81.1 ps and hold +0.8 ps over
+both corners, no failing endpoint.
+
+At clock tree synthesis the write pins of its five fakeregfile_64x64 replay
+macros failed hold by up to 23.0 ps on 99 endpoints, and the flow's hold
+repair fixed them with 181 buffers. The worst path after that repair, at BC
+from ``u_pack.u_dat_queue`` to ``wdata_in[49]``, shows the cause. The macro
+Liberty view has one corner, so it asks for 50 ps of hold at BC as at WC.
+The clock tree synthesis builds a separate tree for the macros, and its last
+stage to ``wclk`` takes 158.7 ps at BC, so the clock reaches the macro at
+261.2 ps and the launching flop at 175.6 ps. The data must then take 135.6 ps,
+of which the flop's clock-to-output gives 49.3 ps. At WC the same pins see
+2 ps of skew and pass by 148.6 ps.
+
 Read latency
 ------------
 
@@ -508,11 +529,12 @@ Not yet run
 - Synthesis, timing, size and layout of the quad build. Its own units (the
   beat adapter, the link switch with three links and the quad link) are timed
   alone above.
-- Layout of every unit that is not in the table of Unit layout. Neither
-  tracker has been laid out with its group clock gates, because the smallest
-  outbound tracker takes 52,416 cells, and the inbound tracker, the filter
-  and the export snoop engine have not been synthesized at their layout
-  sizes.
+- Layout of every unit that is not in the table of Unit layout, so no unit
+  with macros has passed ``make pnr`` yet (``sfx_link_tx`` did not finish).
+  Neither tracker has been laid out with its group clock gates, because the
+  smallest outbound tracker takes 52,416 cells, and the inbound tracker, the
+  filter and the export snoop engine have not been synthesized at their
+  layout sizes.
 - A full duo synthesis of the pipelined RTL (after f056210).
 - The gate-level test of the synthesized netlist, and the check that it
   leaves reset with every control output known.
