@@ -408,6 +408,17 @@ macros are given apart.
      - DRC
      - unrouted nets
      - commit
+   * - ``sfx_link_crc16``
+     - 1,063
+     - 1,367
+     - 197.4
+     - +173.2
+     - +438.3
+     - +167.7
+     - +88.4
+     - 0
+     - 0
+     - ed42c6b
    * - ``sfx_phy_beat``
      - 1,508
      - 2,209
@@ -431,7 +442,9 @@ macros are given apart.
      - 0
      - df95dda
 
-The power manager places the 16 tracker clock gates, but in this unit their
+The CRC tree has no clock and is timed port to port against the virtual
+clock, so its figures come from the port budgets alone. The power manager
+places the 16 tracker clock gates, but in this unit their
 outputs are ports, so the gated clock trees and the entry flops behind them
 are not part of its timing.
 
