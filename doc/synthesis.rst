@@ -165,7 +165,7 @@ config                  cells, full  cells, size  layout size
 ``sfx_link_crc16``      1,063        1,063        full
 ``sfx_phy_beat``        1,508        1,508        full
 ``sfx_power_mgr``       2,355        2,355        full, with the 16 tracker clock gates
-``sfx_out_alloc``       not run      not run      full
+``sfx_out_alloc``       2,272        2,272        full
 ``sfx_link_switch``     7,603        7,603        full, three links
 ``sfx_cfg``             9,581        9,581        full
 ``sfx_link_tx``         19,616       19,616       full, with the replay buffer macros
@@ -441,12 +441,29 @@ macros are given apart.
      - 0
      - 0
      - df95dda
+   * - ``sfx_out_alloc``
+     - 2,272
+     - 2,989
+     - 336.9
+     - -104.9
+     - +300.6
+     - +51.5
+     - +40.0
+     - 0
+     - 0
+     - 33272ca
 
 The CRC tree has no clock and is timed port to port against the virtual
 clock, so its figures come from the port budgets alone. The power manager
 places the 16 tracker clock gates, but in this unit their
 outputs are ports, so the gated clock trees and the entry flops behind them
 are not part of its timing.
+
+``sfx_out_alloc`` fails setup at WC on 6 endpoints, every one a port-to-port
+path from ``retire`` to ``alloc`` (worst ``retire[13]`` to ``alloc[5]``).
+Under the port budgets such a path has 667 ps inside the unit. The unit was
+run once and misses ``make pnr``. Whether the same path meets timing inside
+the tracker is not known, because the tracker has not been laid out.
 
 ``sfx_link_tx`` did not finish. It was stopped in detailed routing after 77
 minutes, at the start of the router's second pass, with 5,376 violations
