@@ -153,7 +153,9 @@ Unit configs
 ``make pnr`` lays out every unit config below in this order. A unit of at most
 40,000 cells at full size is laid out whole. A larger one is laid out with the
 entry or set counts that its config passes to the top as parameters
-(``VERILOG_TOP_PARAMS``). These are the smallest counts that the unit and the
+(``VERILOG_TOP_PARAMS``, set only when ``syn/run_synth.sh`` runs in its
+``pnr`` mode, so that ``make synth`` with a unit config times the full size).
+These are the smallest counts that the unit and the
 RAM wrappers accept with every group clock gate in use, because none of the
 large units comes below 40,000 cells with them. Only the CRC tree (30 x 30 um, set by its 304 pins)
 and the allocator (40 x 40 um, about 700 pins) set a die size, and every other
@@ -283,8 +285,7 @@ Timing of each unit
 
 Each unit was run alone as ``syn/run_synth.sh synth syn/config_<unit>.mk``,
 the script of ``make synth`` with a unit config, at full size on the commit
-given. The configs of the two trackers, the filter and the export snoop
-engine now hold the reduced layout sizes. Slack is before placement, at WC
+given. Slack is before placement, at WC
 for setup and at BC for hold, data pins only. Most of these runs shared an
 8-core machine with simulation jobs at a load average of 20 to 30, which
 changes the run time but not the figures. The quad link config takes the

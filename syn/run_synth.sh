@@ -134,6 +134,8 @@ run_config() {
 main() {
   mode=${1:?usage: syn/run_synth.sh synth|pnr [config.mk ...]}
   shift
+  # The unit configs read this to take their reduced layout sizes.
+  export SFX_FLOW_MODE=$mode
 
   configs=("$@")
   case $mode in
