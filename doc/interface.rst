@@ -820,13 +820,17 @@ Remote snoop
 An LSNP from H takes a remote snoop entry ``s`` at R (one SNP credit). Entry
 ``s`` searches the outbound tracker for A, broadcasts one fabric snoop to every
 caching agent (``req_node`` = ``home_node`` = 31, ``home_tag`` = ``{TAG_SNP,
-s}``) and collects the combined response. Unless it already holds writeback
-data, it then searches the outbound tracker again, and keeps searching while a
-writeback of A there still waits for its data, because a writeback that was
-still queued at the first search can have taken the line's data meanwhile. It answers with LRSP_SNP_I or
-LRSP_SNP_S, or with two data flits (meta DMETA_SNP_I or DMETA_SNP_S) to the
-snoop's src_tag, then frees and returns its SNP credit. The crossing rules with
-writebacks at R are in the section on ordering.
+s}``) and collects the combined response. Unless its first search took
+writeback data, it then searches the outbound tracker again, and keeps
+searching while a writeback of A there still waits for its data, because a
+writeback that was still queued at the first search can have taken the line's
+data meanwhile. It answers only after the combined response and any second
+search, with LRSP_SNP_I or LRSP_SNP_S, or with two data flits (meta DMETA_SNP_I
+or DMETA_SNP_S) to the snoop's src_tag.
+Writeback data taken by either search leaves the outbound buffer as these data
+flits, with the state that the broadcast left in the socket. The entry then
+frees and returns its SNP credit. The crossing rules with writebacks at R are
+in the section on ordering.
 
 Foreign snoop
 ~~~~~~~~~~~~~
@@ -994,9 +998,11 @@ review.
        again and takes it.
    * - a remote snoop of A at R, the outbound writeback holds the data
        (SRCH_DATA)
-     - The snoop takes the data, answers with data flits and state I, and
-       marks the writeback stale. The writeback then answers LRSP_WB_PULL with
-       LRSP_WB_CANCEL, or frees on LRSP_WB_COMP.
+     - The snoop takes the data and marks the writeback stale. The data flits
+       leave after the snoop's combined response, with state I, or S when
+       another cache of R kept a copy. The writeback answers LRSP_WB_PULL with
+       LRSP_WB_CANCEL. After LRSP_WB_COMP it frees only once the data flits
+       have left, so A stays active in R's outbound tracker until then.
    * - a remote snoop of A at R, the writeback data already pulled (SRCH_SENT)
      - Not expected, because the home agent locks A between WbGo and the data.
        The snoop is answered from the local caches.

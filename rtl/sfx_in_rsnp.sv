@@ -47,6 +47,7 @@ module sfx_in_rsnp
     RS_BACKOFF,
     RS_RESEARCH,
     RS_RESEARCH_WAIT,
+    RS_RELEASE,
     RS_REPLY_RSP,
     RS_REPLY_DATA,
     RS_REPLY_BUSY,
@@ -59,7 +60,7 @@ module sfx_in_rsnp
     logic [OP_W-1:0] op;
     line_addr_t addr;
     tag_t src_tag;
-    logic data_taken;  // the first search took writeback data, the outbound tracker answers
+    logic data_taken;  // the first search holds writeback data for the answer
     logic answer_shared;
     logic answer_poison;
     logic answer_data;
@@ -107,14 +108,23 @@ module sfx_in_rsnp
   logic [SNOOP_ENTRIES-1:0] is_free;
   logic [SNOOP_ENTRIES-1:0] is_done;
   logic [SNOOP_ENTRIES-1:0] want_search;
+  logic [SNOOP_ENTRIES-1:0] lost;  // the snoop's home is unreachable
 
   always_comb begin
     for (int s = 0; s < SNOOP_ENTRIES; s++) begin
-      is_free[s]     = entry_q[s].state == RS_FREE;
-      is_done[s]     = entry_q[s].state == RS_DONE;
-      want_search[s] = entry_q[s].state == RS_SEARCH || entry_q[s].state == RS_RESEARCH;
+      lost[s] = isolated || !socket_usable[entry_q[s].socket];
+      is_free[s] = entry_q[s].state == RS_FREE;
+      is_done[s] = entry_q[s].state == RS_DONE;
+      want_search[s] = entry_q[s].state == RS_SEARCH || entry_q[s].state == RS_RESEARCH ||
+          (entry_q[s].state == RS_RELEASE && entry_q[s].data_taken && !lost[s]);
     end
   end
+
+  function automatic logic [1:0] answer_meta(logic poison, logic shared);
+    if (poison) return DMETA_POISON;
+    if (shared) return DMETA_SNP_S;
+    return DMETA_SNP_I;
+  endfunction
 
   // The free entry and the retiring entry are picked a cycle ahead, so the
   // ready and the credit returns leave from flops. Entries leave the free
@@ -247,6 +257,8 @@ module sfx_in_rsnp
   line_addr_t                    search_addr_q;
   socket_t                       search_socket_q;
   tag_t                          search_tag_q;
+  search_hand_e                  search_hand_q;
+  logic       [             1:0] search_meta_q;
   logic                          search_wait_q;
   logic       [RSNP_INDEX_W-1:0] search_wait_index_q;
 
@@ -264,20 +276,32 @@ module sfx_in_rsnp
     end
   end
 
+  // The first search takes writeback data and holds it, and a release after
+  // the combined response sends it with the broadcast's state. The data must
+  // not leave earlier, because the home could then grant the line again while
+  // the broadcast is still queued, and the late broadcast would hit that copy.
   always_ff @(posedge clk) begin
     if (search_found) begin
       search_addr_q   <= entry_q[search_index].addr;
       search_socket_q <= entry_q[search_index].socket;
       search_tag_q    <= entry_q[search_index].src_tag;
+      search_meta_q   <= answer_meta(entry_q[search_index].answer_poison,
+                                     entry_q[search_index].answer_shared);
+      unique case (entry_q[search_index].state)
+        RS_SEARCH:  search_hand_q <= HAND_HOLD;
+        RS_RELEASE: search_hand_q <= entry_q[search_index].answer_data ? HAND_DROP : HAND_SEND;
+        default:    search_hand_q <= HAND_AT_ONCE;
+      endcase
     end
   end
 
   assign ot_search.req_valid  = search_issue_q;
   assign ot_search.req_addr   = search_addr_q;
   assign ot_search.req_take   = 1'b1;
+  assign ot_search.req_hand   = search_hand_q;
   assign ot_search.req_socket = search_socket_q;
   assign ot_search.req_tag    = search_tag_q;
-  assign ot_search.req_meta   = DMETA_SNP_I;
+  assign ot_search.req_meta   = search_meta_q;
 
   always_comb begin
     fab_snp_out.valid = pick_live[RSNP_PORT_SNOOP];
@@ -311,8 +335,7 @@ module sfx_in_rsnp
     job.index = IN_INDEX_W'(job_index);
     job.socket = entry_q[job_index].socket;
     job.tag = entry_q[job_index].src_tag;
-    job.meta   = entry_q[job_index].answer_poison ? DMETA_POISON :
-                 entry_q[job_index].answer_shared ? DMETA_SNP_S : DMETA_SNP_I;
+    job.meta = answer_meta(entry_q[job_index].answer_poison, entry_q[job_index].answer_shared);
   end
 
   assign answer_tag = tag_t'(answer.tag);
@@ -333,6 +356,13 @@ module sfx_in_rsnp
     snp_credit_return = '0;
     for (int s = 0; s < SNOOP_ENTRIES; s++) begin
       entry_d[s] = entry_q[s];
+
+      // The outbound tracker drops held data while the home is unreachable,
+      // so the entry forgets it as well and sends no release.
+      if (lost[s]) begin
+        entry_d[s].data_taken = 1'b0;
+      end
+
       unique case (entry_q[s].state)
         RS_FREE: begin
           if (accept && free_index == RSNP_INDEX_W'(s)) begin
@@ -374,7 +404,7 @@ module sfx_in_rsnp
             // A writeback that was still queued when the first search ran may
             // have taken the agent's data meanwhile, so search again.
             if (entry_q[s].data_taken) begin
-              entry_d[s].state = RS_DONE;
+              entry_d[s].state = RS_RELEASE;
             end else if (answer.op == FRSP_SNP_POISON) begin
               entry_d[s].state = RS_REPLY_RSP;
             end else begin
@@ -387,8 +417,16 @@ module sfx_in_rsnp
             entry_d[s].beat0_seen    = 1'b1;
             if (entry_q[s].beat0_seen) begin
               entry_d[s].answer_data = 1'b1;
-              entry_d[s].state       = entry_q[s].data_taken ? RS_DONE : RS_REPLY_DATA;
+              entry_d[s].state       = entry_q[s].data_taken ? RS_RELEASE : RS_REPLY_DATA;
             end
+          end
+        end
+        // Dirty data from the broadcast is newer than the held writeback
+        // data, so the held data is dropped and the broadcast's is sent.
+        RS_RELEASE: begin
+          if (!entry_q[s].data_taken ||
+              (search_found && search_index == RSNP_INDEX_W'(s))) begin
+            entry_d[s].state = entry_q[s].answer_data ? RS_REPLY_DATA : RS_DONE;
           end
         end
         RS_BACKOFF: begin

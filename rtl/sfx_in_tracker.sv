@@ -468,6 +468,7 @@ module sfx_in_tracker
   assign xs_search.req_addr   = alloc_search_valid ? alloc_search_addr :
                                 entry_q[search_sel[IN_INDEX_W-1:0]].addr;
   assign xs_search.req_take = 1'b0;
+  assign xs_search.req_hand = HAND_AT_ONCE;
   assign xs_search.req_socket = '0;
   assign xs_search.req_tag = '0;
   assign xs_search.req_meta = '0;

@@ -36,7 +36,8 @@ module sfx_out_entry_ctrl
     // CROSSING SNOOP
     input logic       take_valid,
     input out_index_t take_entry,
-    input socket_t    take_socket,
+    input socket_t      take_socket,
+    input search_hand_e take_hand,
 
     // SENDS
     input logic       link_req_pick_valid,
@@ -140,7 +141,7 @@ module sfx_out_entry_ctrl
       entry_touch[e] = retire_hit[e] || handover_hit[e] || alloc_hit[e] || join_ready[e] ||
           take_hit[e] || send_ready[e] || fab_dat_end_hit[e] || link_dat_end_hit[e] ||
           (dead[e] && !link_hold[e]) ||
-          (snoop_dead[e] && !link_hold[e] && ctrl_q[e].snoop_pending);
+          (snoop_dead[e] && !link_hold[e] && (ctrl_q[e].snoop_pending || ctrl_q[e].snoop_held));
     end
   end
 
@@ -173,11 +174,22 @@ module sfx_out_entry_ctrl
       if (owner_hit[e]) c.tail = alloc.entry;
 
       // CROSSING SNOOP TAKES THE DATA
+      // A release finds its data gone when the snoop's link was lost in the
+      // search cycle, and then leaves the entry as it is.
       took = take_hit[e];
       if (took) begin
-        c.stale         = 1'b1;
-        c.snoop_pending = 1'b1;
-        c.snoop_socket  = take_socket;
+        unique case (take_hand)
+          HAND_AT_ONCE, HAND_HOLD: begin
+            c.stale         = 1'b1;
+            c.snoop_pending = take_hand == HAND_AT_ONCE;
+            c.snoop_held    = take_hand == HAND_HOLD;
+            c.snoop_socket  = take_socket;
+          end
+          default: begin
+            if (c.snoop_held) c.snoop_pending = take_hand == HAND_SEND;
+            c.snoop_held = 1'b0;
+          end
+        endcase
       end
 
       // REQUESTER COMPACK
@@ -279,7 +291,10 @@ module sfx_out_entry_ctrl
           default: ;
         endcase
       end
-      if (snoop_dead[e] && !link_hold[e] && !took) c.snoop_pending = 1'b0;
+      if (snoop_dead[e] && !link_hold[e] && !took) begin
+        c.snoop_pending = 1'b0;
+        c.snoop_held    = 1'b0;
+      end
 
       ctrl_next[e] = c;
     end

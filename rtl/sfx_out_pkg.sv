@@ -46,6 +46,7 @@ package sfx_out_pkg;
     logic [1:0] wb_pushed;      // writeback beats taken from the agent, both set by a cancel
     logic       stale;          // writeback data taken by a crossing snoop
     logic       snoop_pending;  // snoop data flits owed
+    logic       snoop_held;     // taken, the flits wait for the snoop's release
     socket_t    snoop_socket;
     logic       next_valid;
     out_index_t next;           // next waiter on the wake list

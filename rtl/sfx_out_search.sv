@@ -26,6 +26,7 @@ module sfx_out_search
     output socket_t          take_socket,
     output tag_t             take_tag,
     output logic       [1:0] take_meta,
+    output search_hand_e     take_hand,
 
     sfx_search_if.responder search
 );
@@ -35,9 +36,12 @@ module sfx_out_search
   logic [ENTRIES-1:0] class_busy;
   logic [ENTRIES-1:0] class_data;
   logic [ENTRIES-1:0] class_sent;
+  logic [ENTRIES-1:0] class_held;
   logic found_busy;
   logic found_data;
   logic found_sent;
+  logic found_held;
+  logic release_req;
   search_state_e state;
   logic take_now;
 
@@ -70,6 +74,7 @@ module sfx_out_search
       class_sent[e] = fresh[e] &&
           (ctrl_q[e].state == OS_WB_SEND || ctrl_q[e].state == OS_WB_COMP_WAIT ||
            (ctrl_q[e].state == OS_WB_PULL_WAIT && pull_hit[e]));
+      class_held[e] = ctrl_q[e].snoop_held && ctrl_q[e].snoop_socket == search.req_socket;
     end
   end
 
@@ -77,6 +82,7 @@ module sfx_out_search
   assign found_busy = |(snoop_match & class_busy);
   assign found_data = |(snoop_match & class_data);
   assign found_sent = |(snoop_match & class_sent);
+  assign found_held = |(snoop_match & class_held);
 
   always_comb begin
     if (found_busy) state = SRCH_BUSY;
@@ -86,7 +92,11 @@ module sfx_out_search
   end
 
   // TAKE, APPLIED NEXT CYCLE
-  assign take_now = search.req_valid && search.req_take && found_data;
+  // A release names the line again and acts on the data that the snoop's
+  // first search holds. The held writeback is stale, so it is not found as
+  // data, and it cannot retire before the release.
+  assign release_req = search.req_hand == HAND_SEND || search.req_hand == HAND_DROP;
+  assign take_now = search.req_valid && search.req_take && (release_req ? found_held : found_data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,6 +112,7 @@ module sfx_out_search
       take_socket <= search.req_socket;
       take_tag    <= search.req_tag;
       take_meta   <= search.req_meta;
+      take_hand   <= search.req_hand;
     end
   end
 

@@ -95,6 +95,7 @@ module sfx_out_tracker
   socket_t take_socket;
   tag_t take_tag;
   logic [1:0] take_meta;
+  search_hand_e take_hand;
 
   // INPUT EVENTS
   logic link_rsp_held;
@@ -309,6 +310,7 @@ module sfx_out_tracker
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending &&
+          !ctrl_q[e].snoop_held &&
           !(retire.valid && retire.entry == OUT_INDEX_W'(e)) &&
           !(take_valid && take_entry == OUT_INDEX_W'(e));
     end
@@ -469,6 +471,7 @@ module sfx_out_tracker
       .take_valid         (take_valid),
       .take_entry         (take_entry),
       .take_socket        (take_socket),
+      .take_hand          (take_hand),
       .link_req_pick_valid(link_req_pick_valid),
       .link_req_pick_entry(link_req_pick_entry),
       .link_rsp_pick_valid(link_rsp_pick_valid),
@@ -642,6 +645,7 @@ module sfx_out_tracker
       .take_socket (take_socket),
       .take_tag    (take_tag),
       .take_meta   (take_meta),
+      .take_hand   (take_hand),
       .search      (search)
   );
 

@@ -434,6 +434,14 @@ package sfx_pkg;
     SRCH_SENT      = 2'd3   // writeback data already pulled by the home
   } search_state_e;
 
+  // hand-over of writeback data claimed by a remote snoop search (req_take)
+  typedef enum logic [1:0] {
+    HAND_AT_ONCE = 2'd0,  // the data flits leave at once
+    HAND_HOLD    = 2'd1,  // the data flits wait for the snoop's release
+    HAND_SEND    = 2'd2,  // release: the held data leaves with req_meta
+    HAND_DROP    = 2'd3   // release: the held data is discarded
+  } search_hand_e;
+
   // export snoop engine to inbound tracker: a self-snoop finished
   typedef struct packed {
     logic [ENTRY_W-1:0] index;  // inbound entry of the proxy request

@@ -198,6 +198,7 @@ module sfx_out_track_fv
   assign search.req_valid  = search_valid;
   assign search.req_addr   = LINE_W'(search_line);
   assign search.req_take   = search_take;
+  assign search.req_hand   = HAND_AT_ONCE;
   assign search.req_socket = search_socket;
   assign search.req_tag    = search_tag;
   assign search.req_meta   = search_meta;

@@ -534,6 +534,7 @@ module tb_inbound;
   link_msg_t q_xs_rsp[$];
   link_dat_t q_xs_dat[$];
   fab_rsp_t q_fp_it_rsp[$];
+  longint unsigned snoop_answered[line_addr_t];  // combined response of a bridge snoop taken
   fab_dat_t q_fp_it_dat[$];
   fab_snp_t q_fp_xs_snp[$];
   fab_rsp_t q_fp_xs_rsp[$];
@@ -586,6 +587,11 @@ module tb_inbound;
       ls_xs_dat.valid <= q_xs_dat.size() > 0;
       if (q_xs_dat.size() > 0) ls_xs_dat.data <= q_xs_dat[0];
       // fabric side
+      if (fp_it_rsp.valid && fp_it_rsp.ready && fp_it_rsp.data.tag[7:6] == 2'(TAG_SNP))
+        snoop_answered[fp_it_rsp.data.addr] = cycle;
+      if (fp_it_dat.valid && fp_it_dat.ready && fp_it_dat.data.tag[7:6] == 2'(TAG_SNP) &&
+          fp_it_dat.data.beat)
+        snoop_answered[fp_it_dat.data.addr] = cycle;
       if (fp_it_rsp.valid && fp_it_rsp.ready) void'(q_fp_it_rsp.pop_front());
       fp_it_rsp.valid <= q_fp_it_rsp.size() > 0;
       if (q_fp_it_rsp.size() > 0) fp_it_rsp.data <= q_fp_it_rsp[0];
@@ -916,6 +922,21 @@ module tb_inbound;
   int ot_line_searches[line_addr_t];
   int ot_searches = 0;
 
+  // Data taken by a first search is held until the snoop releases it. Every
+  // hand-over of taken data must follow the combined response of the line's
+  // broadcast, which the fabric model records when the entry takes it.
+  tag_t ot_held[line_addr_t];  // snoop whose first search holds the line's data
+  longint unsigned ot_held_cycle[line_addr_t];
+  search_hand_e ot_hand[line_addr_t];  // last hand-over of the line's data
+  logic [1:0] ot_hand_meta[line_addr_t];
+
+  task automatic ot_hand_over(line_addr_t a, search_hand_e hand, logic [1:0] meta);
+    if (!snoop_answered.exists(a) || (ot_held.exists(a) && snoop_answered[a] <= ot_held_cycle[a]))
+      fail($sformatf("writeback data of line %h handed over before the combined response", a));
+    ot_hand[a] = hand;
+    ot_hand_meta[a] = meta;
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ot_search.rsp_valid <= 1'b0;
@@ -927,10 +948,19 @@ module tb_inbound;
       ot_search.rsp_index <= '0;
       if (ot_search.req_valid) begin
         automatic line_addr_t a = ot_search.req_addr;
+        automatic search_hand_e hand = ot_search.req_hand;
         ot_searches++;
         ot_line_searches[a] = ot_line_searches.exists(a) ? ot_line_searches[a] + 1 : 1;
         if (!ot_search.req_take) fail("remote snoop search without take");
-        if (ot_none_count.exists(a) && ot_none_count[a] > 0) begin
+        if (hand == HAND_SEND || hand == HAND_DROP) begin
+          // the held writeback is stale and answers as no context
+          if (!ot_held.exists(a)) fail($sformatf("release of line %h without held data", a));
+          else if (ot_held[a] != ot_search.req_tag) fail("release by another snoop");
+          else begin
+            ot_hand_over(a, hand, ot_search.req_meta);
+            ot_held.delete(a);
+          end
+        end else if (ot_none_count.exists(a) && ot_none_count[a] > 0) begin
           ot_none_count[a]--;
         end else if (ot_busy_count.exists(a) && ot_busy_count[a] > 0) begin
           ot_busy_count[a]--;
@@ -939,6 +969,13 @@ module tb_inbound;
         end else if (ot_answer.exists(a)) begin
           ot_search.rsp_hit <= ot_answer[a] != SRCH_NONE;
           ot_search.rsp_state <= ot_answer[a];
+          if (ot_answer[a] == SRCH_DATA && hand == HAND_HOLD) begin
+            if (ot_held.exists(a)) fail($sformatf("line %h held twice", a));
+            ot_held[a] = ot_search.req_tag;
+            ot_held_cycle[a] = cycle;
+          end else if (ot_answer[a] == SRCH_DATA) begin
+            ot_hand_over(a, hand, ot_search.req_meta);
+          end
         end
       end
     end
@@ -1522,6 +1559,7 @@ module tb_inbound;
       fail($sformatf("REQ credits %0d of %0d returned", req_credits, link_req_credits(SOCKETS)));
     if (snp_credits != link_snp_credits(SOCKETS))
       fail($sformatf("SNP credits %0d of %0d returned", snp_credits, link_snp_credits(SOCKETS)));
+    foreach (ot_held[a]) fail($sformatf("held writeback data of line %h never released", a));
 `ifdef SFX_TB_RTL_FILTER
     // the pins of the RTL filter are checked by its own bound checker
 `else
@@ -2106,6 +2144,67 @@ module tb_inbound;
     if (local_snoops != 2) fail("remote snoops not broadcast to the local agents");
   endtask
 
+  task automatic t_snoop_holds_wb_data();
+    // The first search of every snoop finds writeback data and holds it. The
+    // fabric takes a bridge snoop only one cycle in eight, so the broadcasts
+    // are late. The data is handed over after the combined response with the
+    // state the broadcast left, and dirty data from the broadcast replaces it.
+    line_addr_t a = REMOTE_HOMED + 21;  // no other copy
+    line_addr_t b = REMOTE_HOMED + 22;  // another cache keeps S
+    line_addr_t c = REMOTE_HOMED + 23;  // another cache holds the line dirty
+    line_addr_t d = REMOTE_HOMED + 24;  // writeback data arrives after the first search
+    link_msg_t s = '0;
+    local_snoop_stall = 1;
+    ot_answer[a] = SRCH_DATA;
+    ot_answer[b] = SRCH_DATA;
+    local_state[b] = ST_S;
+    ot_answer[c] = SRCH_DATA;
+    local_state[c] = ST_M;
+    local_value[c] = 64'hC0DE_0000_0000_0023;
+    ot_none_count[d] = 1;
+    ot_answer[d] = SRCH_DATA;
+    local_state[d] = ST_S;
+    s.socket = REMOTE;
+    s.vc = VC_SNP;
+    s.op = OP_W'(LSNP_INV);
+    s.addr = a;
+    s.src_tag = '{space: TAG_SNP, index: 6'd9};
+    q_it_snp.push_back(s);
+    s.op = OP_W'(LSNP_SHARED);
+    s.addr = b;
+    s.src_tag = '{space: TAG_SNP, index: 6'd10};
+    q_it_snp.push_back(s);
+    s.op = OP_W'(LSNP_INV);
+    s.addr = c;
+    s.src_tag = '{space: TAG_SNP, index: 6'd11};
+    q_it_snp.push_back(s);
+    s.op = OP_W'(LSNP_SHARED);
+    s.addr = d;
+    s.src_tag = '{space: TAG_SNP, index: 6'd12};
+    q_it_snp.push_back(s);
+    wait_idle();
+    local_snoop_stall = 0;
+    if (!ot_hand.exists(a) || ot_hand[a] != HAND_SEND || ot_hand_meta[a] != 2'(DMETA_SNP_I))
+      fail("held data of a line with no other copy not sent with state I");
+    if (!ot_hand.exists(b) || ot_hand[b] != HAND_SEND || ot_hand_meta[b] != 2'(DMETA_SNP_S))
+      fail("held data of a line with a sharer left not sent with state S");
+    if (!ot_hand.exists(c) || ot_hand[c] != HAND_DROP)
+      fail("held data not dropped for the broadcast's dirty data");
+    if (!ot_hand.exists(d) || ot_hand[d] != HAND_AT_ONCE || ot_hand_meta[d] != 2'(DMETA_SNP_S))
+      fail("data taken by the second search not sent with the broadcast's state");
+    if (remote_snoop_replies != 0) fail("snoop whose data was taken answered without data");
+    if (remote_snoop_reply_data.size() != 2) fail("broadcast data of the dirty line not sent");
+    else begin
+      if (remote_snoop_reply_data[0].tag.space != TAG_SNP ||
+          remote_snoop_reply_data[0].tag.index != 6'd11)
+        fail("broadcast data sent to a wrong snoop");
+      if (beat_value(remote_snoop_reply_data[0].data) != 64'hC0DE_0000_0000_0023)
+        fail("broadcast data wrong");
+      if (remote_snoop_reply_data[0].meta != 2'(DMETA_SNP_I)) fail("broadcast data meta wrong");
+    end
+    if (local_snoops != 4) fail("remote snoops not broadcast to the local agents");
+  endtask
+
   task automatic t_xsnp_write_before_answer();
     // A foreign SnpInv takes the remote owner's data. Its filter write is held
     // off, so the answer must wait for it. Then the remote socket reads the
@@ -2438,6 +2537,7 @@ module tb_inbound;
       "stress_pool", "stress_pool_bp": t_stress_pool();
       "compack_before_move": t_compack_before_move();
       "snoop_misses_queued_wb": t_snoop_misses_queued_wb();
+      "snoop_holds_wb_data": t_snoop_holds_wb_data();
       "xsnp_write_before_answer": t_xsnp_write_before_answer();
       "bypass_move": t_bypass_move();
       "victim_before_lookup": t_victim_before_lookup();

@@ -416,6 +416,18 @@ module tb_out_tracker;
   int searches = 0;
   int snoop_tag_next = 0;
   int takes = 0;
+
+  // Held takes: the data of a take with HAND_HOLD is owed only after its
+  // release, which sends it with the release's meta or drops it.
+  int p_hold = 0;
+  search_hand_e search_sent_hand;
+  search_hand_e search_check_hand;
+  txn_c search_sent_release;
+  txn_c search_check_release;
+  txn_c held_takes[$];
+  int holds = 0;
+  int releases = 0;
+  int drops = 0;
   int search_state_count[4];
 
   // statistics
@@ -1401,6 +1413,8 @@ module tb_out_tracker;
     link_dat_queue.delete();
     // CompAcks still queued in the tracker are lost with the link
     pending_forward.delete();
+    // held snoop data is dropped with the link
+    held_takes.delete();
     // writebacks that wait on the link end silently
     foreach (all_txns[i]) begin
       if (all_txns[i].op == FREQ_WB && all_txns[i].active) end_txn(all_txns[i]);
@@ -1421,7 +1435,17 @@ module tb_out_tracker;
                "search answered %s, allowed %b", ot_search.rsp_state.name(), search_allowed));
         end
         if (ot_search.rsp_hit != (ot_search.rsp_state != SRCH_NONE)) fail("search hit flag wrong");
-        if (ot_search.rsp_state == SRCH_DATA && search_check_take) begin
+        if (search_check_hand == HAND_SEND || search_check_hand == HAND_DROP) begin
+          txn_c x;
+          x = search_check_release;
+          if (search_check_hand == HAND_SEND) begin
+            x.snoop_meta = search_check_meta;
+            by_snoop_tag[int'(x.snoop_tag)] = x;
+            releases++;
+          end else begin
+            drops++;
+          end
+        end else if (ot_search.rsp_state == SRCH_DATA && search_check_take) begin
           txn_c x;
           // a writeback that completed in the search cycle still held the data
           x = (search_check_last != null) ? search_check_last : search_check_txn;
@@ -1431,7 +1455,12 @@ module tb_out_tracker;
           x.take_cycle = search_check_cycle;
           x.snoop_tag = search_check_tag;
           x.snoop_meta = search_check_meta;
-          by_snoop_tag[int'(search_check_tag)] = x;
+          if (search_check_hand == HAND_HOLD) begin
+            held_takes.push_back(x);
+            holds++;
+          end else begin
+            by_snoop_tag[int'(search_check_tag)] = x;
+          end
           if (trace)
             $display(
                 "[%0d] take txn %0d tag %h cycle %0d",
@@ -1466,14 +1495,42 @@ module tb_out_tracker;
       search_check_cycle = search_sent_cycle;
       search_check_tag   = search_sent_tag;
       search_check_meta  = search_sent_meta;
+      search_check_hand  = search_sent_hand;
+      search_check_release = search_sent_release;
       searches++;
     end
   endtask
 
+  function automatic bit tag_held(tag_t tag);
+    foreach (held_takes[i]) if (held_takes[i].snoop_tag == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic drive_search();
     search_sent = 1'b0;
     ot_search.req_valid <= 1'b0;
-    if (p_search > 0 && !dead && chance(p_search)) begin
+    if (p_hold > 0 && !dead && held_takes.size() > 0 && chance(20)) begin
+      int i;
+      txn_c x;
+      i = $urandom % held_takes.size();
+      x = held_takes[i];
+      held_takes.delete(i);
+      search_sent = 1'b1;
+      search_sent_addr = x.addr;
+      search_sent_take = 1'b1;
+      search_sent_hand = chance(75) ? HAND_SEND : HAND_DROP;
+      search_sent_release = x;
+      search_sent_tag = x.snoop_tag;
+      search_sent_meta = 2'($urandom_range(1, 3));
+      search_sent_cycle = cycle;
+      ot_search.req_valid <= 1'b1;
+      ot_search.req_addr <= search_sent_addr;
+      ot_search.req_take <= 1'b1;
+      ot_search.req_hand <= search_sent_hand;
+      ot_search.req_socket <= home_socket;
+      ot_search.req_tag <= search_sent_tag;
+      ot_search.req_meta <= search_sent_meta;
+    end else if (p_search > 0 && !dead && chance(p_search)) begin
       line_addr_t addr;
       txn_c candidates[$];
       foreach (all_txns[i]) begin
@@ -1495,12 +1552,16 @@ module tb_out_tracker;
         search_sent_tag = {TAG_SNP, 6'(snoop_tag_next)};
       end while (by_snoop_tag.exists(
           int'(search_sent_tag)
-      ) || (search_check && search_check_tag == search_sent_tag));
+      ) || (search_check && search_check_tag == search_sent_tag) || tag_held(search_sent_tag));
+      search_sent_hand = (p_hold > 0 && search_sent_take && chance(p_hold)) ? HAND_HOLD :
+          HAND_AT_ONCE;
+      search_sent_release = null;
       search_sent_meta  = chance(50) ? 2'(DMETA_SNP_I) : 2'(DMETA_SNP_S);
       search_sent_cycle = cycle;
       ot_search.req_valid <= 1'b1;
       ot_search.req_addr <= addr;
       ot_search.req_take <= search_sent_take;
+      ot_search.req_hand <= search_sent_hand;
       ot_search.req_socket <= home_socket;
       ot_search.req_tag <= search_sent_tag;
       ot_search.req_meta <= search_sent_meta;
@@ -1900,6 +1961,7 @@ module tb_out_tracker;
     void'($value$plusargs("p_stale=%d", p_stale));
     void'($value$plusargs("p_unmapped=%d", p_unmapped));
     void'($value$plusargs("p_search=%d", p_search));
+    void'($value$plusargs("p_hold=%d", p_hold));
     void'($value$plusargs("p_issue=%d", p_issue));
     void'($value$plusargs("bp=%d", backpressure));
     void'($value$plusargs("lat_min=%d", lat_min));
@@ -1939,6 +2001,7 @@ module tb_out_tracker;
     ot_search.req_valid = 1'b0;
     ot_search.req_addr = '0;
     ot_search.req_take = 1'b0;
+    ot_search.req_hand = HAND_AT_ONCE;
     ot_search.req_socket = '0;
     ot_search.req_tag = '0;
     ot_search.req_meta = '0;
@@ -2013,6 +2076,7 @@ module tb_out_tracker;
       work = outstanding.size() > 0 || directed.size() > 0 || link_rsp_queue.size() > 0 ||
           link_dat_queue.size() > 0 || fab_rsp_queue.size() > 0 || fab_dat_queue.size() > 0;
       foreach (all_txns[i]) if (!all_txns[i].port_error && !all_txns[i].ended) work = 1'b1;
+      if (held_takes.size() > 0 && !dead) work = 1'b1;
       if (units_mode && (units_on || unit_pending())) work = 1'b1;
       for (int r = 0; r < REQUESTERS; r++) if (work_left[r] > 0) work = 1'b1;
       if (!work) break;
@@ -2052,6 +2116,7 @@ module tb_out_tracker;
     pending_forward.delete();
     by_pull.delete();
     by_snoop_tag.delete();
+    held_takes.delete();
     fab_rsp_queue.delete();
     fab_dat_queue.delete();
     link_rsp_queue.delete();
@@ -2150,6 +2215,11 @@ module tb_out_tracker;
     if (rsp_in_credits != 16 || dat_in_credits != 16) fail("ingress credits not all returned");
     if (link_rsp_queue.size() != 0 || link_dat_queue.size() != 0) fail("home still busy");
     if (by_snoop_tag.size() != 0) fail("snoop data owed at the end");
+    if (held_takes.size() != 0 && !dead) fail("held snoop data never released");
+    if (p_hold > 0) begin
+      $display("STATS holds=%0d releases=%0d drops=%0d", holds, releases, drops);
+      if (holds == 0 || releases == 0 || drops == 0) fail("hold, release or drop not reached");
+    end
     if (pending_forward.size() != 0) fail("CompAck not forwarded to the home");
     if (units_mode) unit_final_checks();
     if (p_stray > 0) $display("STATS strays=%0d logged=%0d", strays_sent, stray_events);

@@ -143,6 +143,49 @@ module sfx_out_tracker_chk
                    retire.valid && retire.next_valid |-> ctrl_q[retire.next].state == OS_PARKED)
   else $error("hand-over to an entry that is not parked");
 
+  // SNOOP HAND-OVER
+  // Data held for a snoop belongs to a stale writeback and is not owed to the
+  // link engine until the release, and its entry cannot retire before.
+  logic held_ok;
+  logic held_send;
+  logic held_end;
+  logic held_done;
+
+  always_comb begin
+    held_ok   = 1'b1;
+    held_send = 1'b0;
+    held_end  = 1'b0;
+    held_done = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ctrl_q[e].snoop_held &&
+          (ctrl_q[e].snoop_pending || !ctrl_q[e].stale || !info_q[e].is_wb)) begin
+        held_ok = 1'b0;
+      end
+      if (ctrl_q[e].snoop_held && !ctrl_next[e].snoop_held) begin
+        if (ctrl_next[e].snoop_pending) held_send = 1'b1;
+        else held_end = 1'b1;
+      end
+      if (ctrl_q[e].snoop_held && ctrl_q[e].state == OS_DONE) held_done = 1'b1;
+    end
+  end
+
+  a_snoop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ok)
+  else $error("held snoop data also owed, or held outside a stale writeback");
+
+  a_retire_no_snoop_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retire.valid |-> !ctrl_q[retire.entry].snoop_held &&
+                                    !ctrl_q[retire.entry].snoop_pending)
+  else $error("retirement of an entry that owes snoop data");
+
+  c_snoop_release_send :
+  cover property (@(posedge clk) disable iff (!rst_n) held_send);
+  c_snoop_release_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) held_end);
+  c_snoop_held_after_completion :
+  cover property (@(posedge clk) disable iff (!rst_n) held_done);
+
   // GROUP CLOCK REQUESTS
   a_group_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) alloc.valid |-> group_req[group_of(
