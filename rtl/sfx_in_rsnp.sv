@@ -325,7 +325,7 @@ module sfx_in_rsnp
     rsp.addr = entry_q[rsp_index].addr;
     rsp.src_tag = '{space: TAG_SNP, index: ENTRY_W'(rsp_index)};
     rsp.dst_tag = entry_q[rsp_index].src_tag;
-    rsp.state = '0;
+    rsp.state = (rsp.op == OP_W'(LRSP_SNP_S)) ? 2'(SNPST_S) : 2'(SNPST_I);
     rsp.poison = entry_q[rsp_index].answer_poison;
   end
 

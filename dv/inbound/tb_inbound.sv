@@ -826,6 +826,9 @@ module tb_inbound;
     if (m.socket != REMOTE) fail("link response to a wrong socket");
     unique case (link_rsp_op_e'(m.op))
       LRSP_SNP_I, LRSP_SNP_S, LRSP_SNP_POISON: begin
+        logic [1:0] state = (link_rsp_op_e'(m.op) == LRSP_SNP_S) ? 2'(SNPST_S) : 2'(SNPST_I);
+        if (m.state != state) fail($sformatf("snoop response op %0d with state %0d", m.op, m.state));
+        if (m.poison != (link_rsp_op_e'(m.op) == LRSP_SNP_POISON)) fail("snoop response poison wrong");
         remote_snoop_replies++;
         remote_snoop_reply_msgs.push_back(m);
       end
@@ -2205,6 +2208,35 @@ module tb_inbound;
     if (local_snoops != 4) fail("remote snoops not broadcast to the local agents");
   endtask
 
+  task automatic t_snoop_shared_state();
+    // A local agent holds a remote line in E and answers a shared snoop with
+    // SnpRspS, and an invalidating snoop of another line finds no copy.
+    line_addr_t a = REMOTE_HOMED + 25;
+    line_addr_t b = REMOTE_HOMED + 26;
+    link_msg_t s = '0;
+    local_state[a] = ST_E;
+    s.socket = REMOTE;
+    s.vc = VC_SNP;
+    s.op = OP_W'(LSNP_SHARED);
+    s.addr = a;
+    s.src_tag = '{space: TAG_SNP, index: 6'd13};
+    q_it_snp.push_back(s);
+    s.op = OP_W'(LSNP_INV);
+    s.addr = b;
+    s.src_tag = '{space: TAG_SNP, index: 6'd14};
+    q_it_snp.push_back(s);
+    wait_idle();
+    if (remote_snoop_replies != 2) fail("expected two snoop responses without data");
+    foreach (remote_snoop_reply_msgs[i]) begin
+      link_msg_t m = remote_snoop_reply_msgs[i];
+      if (m.addr == a && (link_rsp_op_e'(m.op) != LRSP_SNP_S || m.state != 2'(SNPST_S)))
+        fail("shared snoop of an E line not answered LRSP_SNP_S with state S");
+      if (m.addr == b && (link_rsp_op_e'(m.op) != LRSP_SNP_I || m.state != 2'(SNPST_I)))
+        fail("invalidating snoop not answered LRSP_SNP_I with state I");
+    end
+    if (local_state[a] != ST_S) fail("local agent did not keep a shared copy");
+  endtask
+
   task automatic t_xsnp_write_before_answer();
     // A foreign SnpInv takes the remote owner's data. Its filter write is held
     // off, so the answer must wait for it. Then the remote socket reads the
@@ -2538,6 +2570,7 @@ module tb_inbound;
       "compack_before_move": t_compack_before_move();
       "snoop_misses_queued_wb": t_snoop_misses_queued_wb();
       "snoop_holds_wb_data": t_snoop_holds_wb_data();
+      "snoop_shared_state": t_snoop_shared_state();
       "xsnp_write_before_answer": t_xsnp_write_before_answer();
       "bypass_move": t_bypass_move();
       "victim_before_lookup": t_victim_before_lookup();
