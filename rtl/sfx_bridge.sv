@@ -307,6 +307,7 @@ module sfx_bridge
   logic filter_ready;  // reset sweep finished
   logic [MAX_SOCKETS-1:0] req_credit_return;  // inbound entry freed, by source socket
   logic [MAX_SOCKETS-1:0] snp_credit_return;  // remote snoop entry freed, by source socket
+  logic [MAX_SOCKETS-1:0] ack_wait;  // CompAck table waits, by requester socket
 
   logic [GROUPS-1:0] ot_group_req;
   logic [GROUPS-1:0] ot_group_clk;
@@ -528,6 +529,7 @@ module sfx_bridge
       .link_dat         (it_ls_dat.src),
       .req_credit_return(req_credit_return),
       .snp_credit_return(snp_credit_return),
+      .ack_wait         (ack_wait),
       .fab_req_out      (it_fp_req.src),
       .fab_snp_out      (it_fp_snp.src),
       .fab_rsp_out      (it_fp_rsp.src),
@@ -749,6 +751,7 @@ module sfx_bridge
       .snp_socket       (ls_it_snp.data.socket),
       .req_credit_return(req_credit_return),
       .snp_credit_return(snp_credit_return),
+      .ack_wait         (ack_wait),
       .link_hold        (pm_link_hold),
       .link_wake        (pm_link_wake),
       .sleep_cycles     (pm_sleep_cycles),

@@ -44,9 +44,10 @@ module sfx_in_ack_table
     output logic       [ IN_INDEX_W-1:0] retire_next,
 
     // COMPACK FROM THE LINK
-    input  logic      ack_valid,
-    input  link_msg_t ack,        // socket and address only
-    output logic      ack_ok,
+    input  logic                        ack_valid,
+    input  link_msg_t                   ack,        // socket and address only
+    output logic                        ack_ok,
+    output logic      [MAX_SOCKETS-1:0] ack_wait,   // CompAck awaited from a socket
 
     // FILTER WRITE
     output logic                             write_valid,
@@ -226,6 +227,34 @@ module sfx_in_ack_table
 
   assign alloc_ready = rst_n && free_found;
   assign ack_ok      = ack_valid && match_found;
+
+  // ---------------------------------------------------------------------------
+  // COMPACK WAITS BY SOCKET
+  // ---------------------------------------------------------------------------
+  // The power manager holds a link while one of these bits is set. The
+  // allocation raises the bit itself, so the hold is in place before the
+  // request entry frees and returns its credit.
+  logic [MAX_SOCKETS-1:0] ack_wait_next;
+
+  always_comb begin
+    for (int s = 0; s < MAX_SOCKETS; s++) begin
+      ack_wait_next[s] = alloc_valid && alloc_link_ok && alloc_socket == socket_t'(s);
+      for (int k = 0; k < ACK_SLOTS; k++) begin
+        if ((entry_q[k].state == AK_WAIT_MOVE || entry_q[k].state == AK_WAIT_ACK) &&
+            entry_q[k].link_ok && !entry_q[k].ack_seen && entry_q[k].socket == socket_t'(s)) begin
+          ack_wait_next[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_wait <= '0;
+    end else begin
+      ack_wait <= ack_wait_next;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // OUTPUTS

@@ -26,6 +26,7 @@ module sfx_in_tracker
     sfx_stream_if.src link_dat,
     output logic [MAX_SOCKETS-1:0] req_credit_return,
     output logic [MAX_SOCKETS-1:0] snp_credit_return,
+    output logic [MAX_SOCKETS-1:0] ack_wait,
 
     sfx_stream_if.src fab_req_out,
     sfx_stream_if.src fab_snp_out,
@@ -381,6 +382,7 @@ module sfx_in_tracker
       .ack_valid        (ack_in_valid),
       .ack              (link_rsp_q),
       .ack_ok           (ack_in_ok),
+      .ack_wait         (ack_wait),
       .write_valid      (ack_write_valid),
       .write_ready      (ack_write_ready),
       .write_addr       (ack_write_addr),

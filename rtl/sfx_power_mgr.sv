@@ -36,6 +36,7 @@ module sfx_power_mgr
     input socket_t                   snp_socket = '0,
     input logic    [MAX_SOCKETS-1:0] req_credit_return = '0,
     input logic    [MAX_SOCKETS-1:0] snp_credit_return = '0,
+    input logic    [MAX_SOCKETS-1:0] ack_wait = '0,           // CompAck awaited from a socket
 
     output logic [LINKS-1:0] link_hold,  // entries wait on the link
     output logic [LINKS-1:0] link_wake,  // work for the link is on its way
@@ -132,8 +133,10 @@ module sfx_power_mgr
   // The outbound tracker's and the export snoop engine's waits on a link
   // hold its credits, which the link checks itself. The inbound tracker's
   // waits are the peer's requests and snoops whose credits it has not yet
-  // returned, counted here by link. An entry that only waits raises no group
-  // clock request, so the count is kept in the one-link build as well.
+  // returned, counted here by link, and the CompAck table's waits for a
+  // requester's CompAck after that credit has gone back. An entry that only
+  // waits raises no group clock request, so both are kept in the one-link
+  // build as well.
   localparam int HELD_W = 8;
 
   logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
@@ -141,6 +144,7 @@ module sfx_power_mgr
   logic [LINKS-1:0] held_gain_snp;
   logic [LINKS-1:0] held_drop_req;
   logic [LINKS-1:0] held_drop_snp;
+  logic [LINKS-1:0] ack_wait_link;
   logic entries_active;
 
   always_comb begin
@@ -149,10 +153,12 @@ module sfx_power_mgr
       held_gain_snp[l] = snp_taken && link_of(cfg.socket_id, snp_socket) == l;
       held_drop_req[l] = 1'b0;
       held_drop_snp[l] = 1'b0;
+      ack_wait_link[l] = 1'b0;
       for (int s = 0; s < SOCKETS; s++) begin
         if (socket_t'(s) != cfg.socket_id && link_of(cfg.socket_id, socket_t'(s)) == l) begin
           held_drop_req[l] = req_credit_return[s];
           held_drop_snp[l] = snp_credit_return[s];
+          ack_wait_link[l] = ack_wait[s];
         end
       end
     end
@@ -175,7 +181,8 @@ module sfx_power_mgr
       for (int l = 0; l < LINKS; l++) begin
         held[l] <= held[l] + HELD_W'(held_gain_req[l]) + HELD_W'(held_gain_snp[l]) -
             HELD_W'(held_drop_req[l]) - HELD_W'(held_drop_snp[l]);
-        link_hold[l] <= held[l] != '0 || held_gain_req[l] || held_gain_snp[l] || entries_active;
+        link_hold[l] <= held[l] != '0 || held_gain_req[l] || held_gain_snp[l] ||
+            ack_wait_link[l] || entries_active;
       end
     end
   end
