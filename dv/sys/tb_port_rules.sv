@@ -42,7 +42,8 @@ package tb_port_rules_pkg;
   // A rule is judged in every test once the RTL keeps it, and before that
   // only in its directed tests. +rule_NAME=1 or +rule_NAME=0 overrides both.
   function automatic bit rule_everywhere(int rule);
-    return rule inside {RULE_FABRIC_FIELDS, RULE_LINK_FIELDS, RULE_LINK_HEADERS, RULE_LINK_TAGS};
+    return rule inside {RULE_FABRIC_FIELDS, RULE_LINK_FIELDS, RULE_LINK_HEADERS, RULE_LINK_TAGS, RULE_HOME_TAG,
+                        RULE_SNP_STATE, RULE_REPLAY_REQ, RULE_REPLAY_CAUSE, RULE_TX_LINK_DOWN};
   endfunction
 
   function automatic bit rule_directed(int rule, string test);
