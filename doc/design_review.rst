@@ -458,12 +458,14 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        data from the bridge longer than the fairness bound, because the
        agents' answers share one queue per class with home-agent traffic.
      - minor
-     - Proposed: the agents' answers go ahead of home-agent traffic in the
-       fabric queues toward the bridge. Not applied, because it moves every
-       later message of both benches.
-     - ``quad/random_mix_600023``, ``quad/random_mix_drop_low`` (passes on
-       the pipelined RTL)
-     - fail, listed known
+     - The agents' answers and the combined snoop answers have their own
+       RSP and DAT queues toward the bridge, offered ahead of home-agent
+       traffic. The two queues carry lines of different homes, so no line's
+       order changes, and a line's beats are not split.
+     - ``quad/random_mix_600023``, ``quad/random_mix_drop_low``,
+       ``quad/random_reset_late_up``, the quad soak seeds 920215, 920236,
+       920246, 920277 and 920295
+     - pass
    * - RR-26
      - Timing at 600 MHz before placement: the filter response pins of the
        export snoop engine reached the 80 context flops (-108.2 ps), the
@@ -556,4 +558,5 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        ``sys/ports_pm_race``, ``quad/ports_pm_race``,
        ``sys/ports_replay_entry``, ``quad/ports_replay_entry``,
        ``sys/ports_link_fall_entry``, ``link/pm_*``
-     - see the test lists
+     - pass, but the handshake rules of the port-rule monitors still fire
+       in some flow and random tests, see the README
