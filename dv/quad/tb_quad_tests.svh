@@ -129,7 +129,7 @@ initial begin
   for (int s = 0; s < SOCKETS; s++)
     $display("socket %0d: home %0d waiting, %0d active, %0d WbGo queued, %0d snoops open, queues to the bridge SNP %0d RSP %0d DAT %0d",
              s, fabric[s].home.waiting.size(), fabric[s].home.ctx.size(), fabric[s].home.goes.size(), fabric[s].combine.size(),
-             fabric[s].snp_queue.size(), fabric[s].rsp_queue.size(), fabric[s].dat_queue.size());
+             fabric[s].snp_queue.size(), fabric[s].rsp_backlog(), fabric[s].dat_backlog());
   for (int s = 0; s < SOCKETS; s++)
     for (int a = 0; a < REQUESTERS; a++) begin
       stuck = agent(s, a);
@@ -360,9 +360,9 @@ end
 `QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low", "random_mix_600003",
             "random_mix_600011", "random_mix_600013", "random_mix_600021", "random_mix_600022", "random_mix_600023"},
            test_random_mix(test_cycles))
-`QUAD_TESTS({"random_bit_errors", "random_bit_errors_600005"}, test_random_mix(test_cycles))
+`QUAD_TESTS({"random_bit_errors", "random_bit_errors_600005", "random_bit_errors_920215"}, test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))
-`QUAD_TESTS({"random_reset", "random_reset_late_up"}, test_random_reset(test_cycles))
+`QUAD_TESTS({"random_reset", "random_reset_late_up", "random_reset_920236", "random_reset_920246", "random_reset_920277"}, test_random_reset(test_cycles))
 `QUAD_TESTS({"random_power", "random_power_drop_low", "random_power_600009", "random_power_600010", "random_power_600019",
             "random_power_600020"}, test_random_power(test_cycles))
 `QUAD_TEST("xsnp_three_holders_fall", test_xsnp_three_holders_fall())

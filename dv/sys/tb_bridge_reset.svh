@@ -33,6 +33,9 @@ function automatic bit end_bridge_transactions(int s);
   end
   f.rsp_queue.delete();
   f.dat_queue.delete();
+  f.rsp_answers.delete();
+  f.dat_answers.delete();
+  f.dat_from_answers = 0;
   f.snp_queue.delete();
 
   // home snoops

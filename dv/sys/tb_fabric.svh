@@ -30,8 +30,11 @@ class tb_fabric;
   // toward the bridge
   fab_req_t req_queue[REQUESTERS][$];
   fab_snp_t snp_queue[$];
-  fab_rsp_t rsp_queue[$];
+  fab_rsp_t rsp_queue[$];  // home agent
   fab_dat_t dat_queue[$];
+  fab_rsp_t rsp_answers[$];  // caching agents and combined snoop answers
+  fab_dat_t dat_answers[$];
+  bit dat_from_answers;  // the beat in progress came from dat_answers
   int req_credit[REQUESTERS];
   int snp_credit;
   int rsp_credit;
@@ -138,6 +141,9 @@ class tb_fabric;
     snp_queue.delete();
     rsp_queue.delete();
     dat_queue.delete();
+    rsp_answers.delete();
+    dat_answers.delete();
+    dat_from_answers = 0;
     snp_credit = 0;
     rsp_credit = 0;
     dat_credit = 0;
@@ -173,13 +179,13 @@ class tb_fabric;
   endfunction
 
   function void ca_response(fab_rsp_t rsp);
-    if (rsp.dst == NODE_BRIDGE) rsp_queue.push_back(rsp);
+    if (rsp.dst == NODE_BRIDGE) rsp_answers.push_back(rsp);
     else if (rsp.dst == home.node) home.receive_rsp(rsp);
     else tb_error($sformatf("socket %0d: response to node %0d", socket, rsp.dst));
   endfunction
 
   function void ca_data(fab_dat_t dat);
-    if (dat.dst == NODE_BRIDGE) dat_queue.push_back(dat);
+    if (dat.dst == NODE_BRIDGE) dat_answers.push_back(dat);
     else if (dat.dst == home.node) home.receive_dat(dat);
     else tb_error($sformatf("socket %0d: data to node %0d", socket, dat.dst));
   endfunction
@@ -288,7 +294,7 @@ class tb_fabric;
       for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
         dat.beat = beat[0];
         dat.data = entry.data[beat*BEAT_W+:BEAT_W];
-        dat_queue.push_back(dat);
+        dat_answers.push_back(dat);
       end
     end else begin
       rsp = '0;
@@ -297,7 +303,7 @@ class tb_fabric;
       rsp.src = home.node;
       rsp.tag = entry.snp.home_tag;
       rsp.addr = entry.snp.addr;
-      rsp_queue.push_back(rsp);
+      rsp_answers.push_back(rsp);
     end
   endfunction
 
@@ -448,7 +454,7 @@ class tb_fabric;
   endfunction
 
   function bit queued();
-    if (snp_queue.size() != 0 || rsp_queue.size() != 0 || dat_queue.size() != 0) return 1;
+    if (snp_queue.size() != 0 || rsp_backlog() != 0 || dat_backlog() != 0) return 1;
     for (int a = 0; a < REQUESTERS; a++) if (agent[a].snoops.size() != 0 || agent[a].acks.size() != 0) return 1;
     return 0;
   endfunction
@@ -467,6 +473,31 @@ class tb_fabric;
     end
     tb_cfg::bound_hold = held || (tb_cfg::bound_hold && busy);
     if (tb_cfg::bound_hold) tb_cfg::holds_seen++;
+  endfunction
+
+  // ORDER TOWARD THE BRIDGE
+  // The agents' answers go ahead of home-agent traffic, so the bridge is
+  // offered them within the fairness bound even behind a burst of grants. The
+  // two queues carry lines of different homes (remote lines for the bridge as
+  // home, local lines for its proxy requests), so no line's order changes.
+  // The beats of one line are not split by the other queue.
+  function int rsp_backlog();
+    return rsp_queue.size() + rsp_answers.size();
+  endfunction
+
+  function int dat_backlog();
+    return dat_queue.size() + dat_answers.size();
+  endfunction
+
+  function fab_dat_t next_dat();
+    fab_dat_t dat;
+    bit from_answers;
+    if (dat_from_answers) from_answers = dat_answers.size() != 0;
+    else if (dat_queue.size() != 0 && dat_queue[0].beat != 1'b0) from_answers = 0;
+    else from_answers = dat_answers.size() != 0;
+    dat = from_answers ? dat_answers.pop_front() : dat_queue.pop_front();
+    dat_from_answers = from_answers && dat.beat == 1'b0 && dat.op != FDAT_WB_CANCEL;
+    return dat;
   endfunction
 
   function void tick();
@@ -498,14 +529,14 @@ class tb_fabric;
     end
 
     rsp_in_valid = 0;
-    if (rsp_queue.size() != 0 && rsp_credit > 0 && !stall(CLASS_RSP)) begin
+    if (rsp_backlog() != 0 && rsp_credit > 0 && !stall(CLASS_RSP)) begin
       rsp_in_valid = 1;
-      rsp_in = rsp_queue.pop_front();
+      rsp_in = rsp_answers.size() != 0 ? rsp_answers.pop_front() : rsp_queue.pop_front();
       rsp_credit--;
     end
 
     dat_in_valid = 0;
-    if (dat_queue.size() == 0) begin
+    if (dat_backlog() == 0) begin
       dat_empty++;
       if (dat_credit > 0) dat_starved++;
     end
@@ -513,7 +544,7 @@ class tb_fabric;
     else if (stall(CLASS_DAT)) dat_held++;
     else begin
       dat_in_valid = 1;
-      dat_in = dat_queue.pop_front();
+      dat_in = next_dat();
       dat_credit--;
       dat_offered++;
     end
@@ -534,7 +565,7 @@ class tb_fabric;
 
   function bit idle();
     if (!home.idle() || combine.size() != 0) return 0;
-    if (snp_queue.size() != 0 || rsp_queue.size() != 0 || dat_queue.size() != 0) return 0;
+    if (snp_queue.size() != 0 || rsp_backlog() != 0 || dat_backlog() != 0) return 0;
     for (int a = 0; a < REQUESTERS; a++) if (!agent[a].idle() || req_queue[a].size() != 0) return 0;
     return 1;
   endfunction

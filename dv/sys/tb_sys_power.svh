@@ -952,7 +952,7 @@ task automatic test_link_down_send_full(input int cycles);
     if (waited > 600) break;
   end
   $display("[%0d] link_down_send_full: transmitter blocked for %0d cycles, %0d lines of read data waiting in the bridge, %0d DAT beats held in the fabric, %0d cycles after the loss began",
-           tb_cfg::now, full, backlog, fabric[0].dat_queue.size(), waited);
+           tb_cfg::now, full, backlog, fabric[0].dat_backlog(), waited);
   if (full < FullCycles || backlog < FullBacklog)
     tb_error("link_down_send_full: the send path toward the link never filled, the fall would test nothing");
 

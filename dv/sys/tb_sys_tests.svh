@@ -161,8 +161,8 @@ initial begin
     end
     $display("socket %0d fabric: home %0d waiting, %0d snooping, %0d waiting for CompAck, %0d for writeback data, %0d WbGo to send; %0d snoops open; to the bridge %0d SNP, %0d RSP, %0d DAT queued with %0d, %0d, %0d credits",
              s, fabric[s].home.waiting.size(), phases[HOME_SNOOP], phases[HOME_ACK], phases[HOME_WB],
-             fabric[s].home.goes.size(), fabric[s].combine.size(), fabric[s].snp_queue.size(), fabric[s].rsp_queue.size(),
-             fabric[s].dat_queue.size(), fabric[s].snp_credit, fabric[s].rsp_credit, fabric[s].dat_credit);
+             fabric[s].home.goes.size(), fabric[s].combine.size(), fabric[s].snp_queue.size(), fabric[s].rsp_backlog(),
+             fabric[s].dat_backlog(), fabric[s].snp_credit, fabric[s].rsp_credit, fabric[s].dat_credit);
   end
   show_link_summary();
   show_error_log();
