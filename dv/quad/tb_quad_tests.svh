@@ -360,7 +360,8 @@ end
 `QUAD_TESTS({"random_mix", "random_mix_1", "random_mix_2", "random_mix_3", "random_mix_drop_low", "random_mix_600003",
             "random_mix_600011", "random_mix_600013", "random_mix_600021", "random_mix_600022", "random_mix_600023"},
            test_random_mix(test_cycles))
-`QUAD_TESTS({"random_bit_errors", "random_bit_errors_600005", "random_bit_errors_920215"}, test_random_mix(test_cycles))
+`QUAD_TESTS({"random_bit_errors", "random_bit_errors_600005", "random_bit_errors_920215",
+            "random_bit_errors_920295"}, test_random_mix(test_cycles))
 `QUAD_TEST("random_writeback", test_random_writeback(test_cycles))
 `QUAD_TESTS({"random_reset", "random_reset_late_up", "random_reset_920236", "random_reset_920246", "random_reset_920277"}, test_random_reset(test_cycles))
 `QUAD_TESTS({"random_power", "random_power_drop_low", "random_power_600009", "random_power_600010", "random_power_600019",
