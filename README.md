@@ -65,7 +65,7 @@ make lint elab test formal mutants
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI): `synth` the full duo build, `pnr` every unit config through layout, larger units at the reduced sizes of `doc/synthesis.rst`, timed for setup and hold at WC and BC |
 
-A clean-clone `.ci/run` of commit 4657bb4 ran lint, elab and test in 46 minutes on an 8-core machine shared with synthesis runs. Its test step failed only on quad tests of a testbench change that is not in this tree; the quad list was then run again on the tree as it is (38 passed, 1 listed known), `make formal` in about 9 minutes and `make mutants` separately. The duo system tests passed in that run, with `sys/model_owed_cancel_held` and `out_tracker/skew_16_quantum_64` listed known.
+A clean-clone `.ci/run` of commit ef8326d with an empty HOME ran lint, elab, test, formal and mutants in 35 minutes on an 8-core machine with nothing else running. 323 tests passed and 3 listed known tests failed (`out_tracker/skew_16_quantum_64`, `out_tracker/fair_drain`, `out_tracker/fair_drain_deep`), every proof passed with every planted fault caught, and 28 of the 30 mutants were killed or waived, with the 2 listed survivors.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
@@ -106,9 +106,9 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | the same read with the link kept active | about 96 cycles (plan) | 96 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
 | protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions (four reads), with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7, quad 3 addresses with every eviction entry held for an owed WbCancel | no violation or deadlock | pass in 14.6 s, 8.2 s, 8.7 s, 21.8 s, 41.5 s, 272.2 s, 137.3 s, 44.5 s, 84.5 s and 44.2 s, on a machine at a load of 10 to 25; the owed-cancel configuration without the specification's rule reports the deadlock, as it must | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
-| link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 51 s, credit at depth 14 in 39 s, replay limit at depth 21 in 38 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit 606ce0b | `make formal` |
-| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 19 s, planted fault caught, on commit 606ce0b | `make formal` |
-| fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 14 s, planted fault caught, on commit 606ce0b | `make formal` |
+| link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 17 s, credit at depth 14 in 11 s, replay limit at depth 21 in 13 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit ef8326d | `make formal` |
+| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 252 s of its 300 s limit, planted fault caught, on commit ef8326d | `make formal` |
+| fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 6 s, planted fault caught, on commit ef8326d | `make formal` |
 | line and branch coverage of `rtl/` and the cover points of the bound checkers | at least 90 % per unit and for the block, every cover point hit | partial run only: the unit benches and 25 of the duo system tests gave 98.3 % of lines and 97.3 % of branches for the block, every unit above 96 %, with 3 cover points not hit; the quad benches and the other system tests were not run | `make coverage` |
 | unit layout at 600 MHz, setup and hold at WC and BC | every net routed, no DRC, no negative slack | pass: CRC tree (WC setup +173.2 ps, BC hold +88.4 ps), beat adapter (+477.3, +38.5), power manager with 16 clock gates (+297.8, +1.9); fail: outbound allocator, WC setup -104.9 ps; link transmitter not finished; other units not run (`doc/synthesis.rst`) | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 513,475 cells, 67,950 flops, 41,696 flop-array bits on commit fdae457 (499,547 cells on 663e677, before the pipeline registers of this round) | `make size` |
@@ -117,7 +117,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | completion bound, every request of every system test | within the specification's bound for the run's traffic | no request past its bound; the longest seen is 11,340 cycles (an upgrade in `sys/snoop_cross_upgrade`, bound 230,584) on commit 4657bb4; a random quad run's bound is about 196 million cycles, so the 200,000-cycle hang watchdog still ends a hung random test first | `make test`, every test of `dv/sys` and `dv/quad` |
 | quad build, four bridges, system tests | every test passes | 55 of 55, and `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
 | random soak, new seeds, 50,000 cycles and more per run | every run passes | 295 of 300 on commit 501058a (200 of 200 duo, 95 of 100 quad) in 2 h 35 min on 3 jobs, seeds from 920001; the 5 quad failures were the testbench fabric holding an agent's answer past B (RR-25), fixed in the fabric model, and their seeds are listed tests | `make soak` |
-| deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42, drawn this round) that need a stronger test, on commit a8fd487 | `make mutants` |
+| deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42) that need a stronger test, on commit ef8326d | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
@@ -134,7 +134,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - Link power entry: the port-rule monitors judge the handshake rules only in their own tests, because pm_credits (a side asks for entry with a credit of the link not returned), pm_withdraw, pm_hold (a sequenced flit while its LCTL_PM_REQ is out) and pm_resend still fire in some flow and random tests of both benches (for example `quad/random_power_600019`, `quad/rd_own_sharers_drop_low`, `quad/out_data_fair`). By reasoning, an outbound entry waiting for read data, a writeback pull or completion, or an export snoop waiting for its answer holds no link, and the peer's credit return can overtake the message it waits for. pm_withdraw may be stricter than the specification for an LCTL_PM_NAK already on its way when the peer withdrew. These were not traced.
 - The completion bound of the specification under fair backpressure alone is 16.9 million cycles on duo and 464 million on quad at full load, because pool waits nest. It is checked for every request of the system tests against the traffic of each run, but for the random tests it lies far above what they reach, and the 200,000-cycle hang watchdog ends a hung random test first. On quad it is too loose to see a starved read, so `quad/out_data_fair` checks a bound of its own. The derivation is by hand and has no proof or model behind it.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.0955. The register default is 1.
-- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit lies beyond the depth of the link proofs.
+- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 252 s of its 300 s limit on commit ef8326d (19 s on 606ce0b), because its harness now holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit lies beyond the depth of the link proofs.
 - `make coverage` is outside CI and has not run in full: a partial run left three cover points of the bound checkers never hit (a committed responder backing out of power entry, a replay starting during power entry, and the quad same-line requests from two sockets in one cycle, whose quad tests were not in that run).
 - Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), `quad-2addr` leaves out RdShared, and `quad-2addr-evict` stops after four reads, each to fit the five-minute limit. `quad-3addr-held` has one eviction entry and RdOwn only, and the fabric's writeback credits are not modelled. `quad-2addr-wb` took 272 s of the 300 s limit on a loaded machine. The model's remote snoop answers after its combined response, as the RTL now does, and the case where the broadcast returns dirty data while a writeback's data is held is exercised only by the inbound unit bench.
 - The random soak (`make soak`, 200 duo and 100 quad runs) ran on commit 501058a, before the fixes of this round, and has not run on the RTL of this round. Its five failing quad seeds were the testbench fabric fault of RR-25 and are listed tests now.
