@@ -218,9 +218,13 @@ whole target, with the planted faults below, took 19.5 minutes.
 The times vary with the load. Over three runs at the final depths the order
 proof took 91 to 130 s, the credit proof 46 to 104 s, the outbound proof 50
 to 59 s and the fabric port proof 34 to 53 s. The cover task took 46 s and
-121 s in two runs.
+121 s in two runs. On commit ef8326d, on an otherwise idle machine, the order,
+credit, replay limit and fabric port proofs took 6 to 17 s, but the outbound
+proof took 252 s of its 300 s limit. Its harness now holds the six rotating
+pick pointers and the remote snoop hold state of the outbound tracker, so it
+needs a smaller harness or depth before the tracker grows again.
 
-Depths were cut in this round to keep each proof under half of its limit on
+Depths were cut earlier to keep each proof under half of its limit on
 a loaded machine. The order proof at depth 16 took 140 s, the credit proof at
 depth 18 took 111 s, the cover task at depth 30 took 150 s, and the outbound
 proof at depth 12 ran past 300 s (``make formal``, load average 20 to 27).
