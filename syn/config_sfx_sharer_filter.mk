@@ -1,10 +1,7 @@
 export DESIGN_NAME = sfx_sharer_filter
 
-# 16 sets, so the ways are flops instead of fakeram7_2048x39 macros. The pin
-# table and its record RAM keep their full size.
-# Layout only. make synth times the unit at its full size.
-ifeq ($(SFX_FLOW_MODE),pnr)
-  export VERILOG_TOP_PARAMS = SETS 16
-endif
+# Laid out at its full size, with the 16 ways in fakeram7_2048x39 macros.
+# Fewer sets put the ways in flops and double the cells (104,446 at 16 sets
+# against 50,092 at full size).
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
