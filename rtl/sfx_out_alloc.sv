@@ -27,8 +27,9 @@ module sfx_out_alloc
     input logic       [ENTRIES-1:0] next_valid,
     input out_index_t               tail      [ENTRIES],
 
-    // RETIRE PORT OF THIS CYCLE
-    input out_retire_t retire,
+    // RETIRE PORT
+    input  out_retire_t retire_choice,  // entry that retires in the next cycle
+    output out_retire_t retire,
 
     output out_alloc_t alloc,
 
@@ -67,6 +68,9 @@ module sfx_out_alloc
   out_index_t owner;
   logic handover_now;
   out_index_t join_tail;
+
+  logic choice_join;  // this cycle's allocation joins behind the chosen entry
+  logic choice_owner;  // and the chosen entry owns its line
 
   // STAGE 1: CAM COMPARE
   always_ff @(posedge clk) begin
@@ -181,6 +185,26 @@ module sfx_out_alloc
   end
 
   assign may_join = s2_valid && (s2_hit || s2_same_line);
+
+  // RETIRE REGISTER
+  // The tracker chooses the entry one cycle before it retires. The
+  // allocation of the choosing cycle may join the chosen list, so it is
+  // added to the list here. The register sits in this unit, so that the
+  // owner resolution above starts from a flop and not from the tracker.
+  assign choice_join = alloc.valid && alloc.park && alloc.tail == retire_choice.entry;
+  assign choice_owner = alloc.valid && alloc.park && alloc.owner == retire_choice.entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire <= '0;
+    end else begin
+      retire.valid      <= retire_choice.valid;
+      retire.entry      <= retire_choice.entry;
+      retire.next_valid <= retire_choice.next_valid || choice_join;
+      retire.next       <= choice_join ? alloc.entry : retire_choice.next;
+      retire.tail       <= choice_owner ? alloc.entry : retire_choice.tail;
+    end
+  end
 
   // POOL ROOM
   // A grant is made only when an entry is certain to be free for it in

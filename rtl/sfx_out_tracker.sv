@@ -77,8 +77,7 @@ module sfx_out_tracker
   logic [OUT_INDEX_W:0] retire_first;
   out_index_t retire_pick;
   out_index_t retire_start;  // one past the last pick
-  logic retire_join;  // this cycle's allocation joins behind the chosen entry
-  logic retire_owner;  // and the chosen entry owns its line
+  out_retire_t retire_choice;
   out_retire_t retire;
 
   // SEARCH
@@ -276,6 +275,7 @@ module sfx_out_tracker
       .free                      (entry_free),
       .next_valid                (entry_next_valid),
       .tail                      (entry_tail),
+      .retire_choice             (retire_choice),
       .retire                    (retire),
       .alloc                     (alloc),
       .bypass_retire_same_cycle  (bypass_retire_same_cycle),
@@ -303,13 +303,13 @@ module sfx_out_tracker
   // RETIRE PORT
   // ---------------------------------------------------------------------------
   // One entry retires per cycle, so the allocation stage has a single
-  // retirement and hand-over to account for. The entry is chosen one cycle
-  // before it retires, and the allocation of the choosing cycle may join its
-  // wake list, so that allocation is applied to the chosen list here. An
-  // entry with a take in flight is skipped, because it may have drained to
-  // the done state in the search cycle and owes the snoop data from now on.
-  // The pick is round robin, because entries can reach the done state as
-  // fast as one retires and allocation reuses the lowest entries first.
+  // retirement and hand-over to account for. The entry is chosen here one
+  // cycle before it retires, and the retire register in the allocator adds
+  // the allocation of the choosing cycle to the chosen list. An entry with a
+  // take in flight is skipped, because it may have drained to the done state
+  // in the search cycle and owes the snoop data from now on. The pick is
+  // round robin, because entries can reach the done state as fast as one
+  // retires and allocation reuses the lowest entries first.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       retire_want[e] = ctrl_q[e].state == OS_DONE && !ctrl_q[e].snoop_pending &&
@@ -320,21 +320,20 @@ module sfx_out_tracker
   end
 
   assign retire_first = find_next(OUT_ENTRIES'(retire_want), retire_start);
-  assign retire_pick  = retire_first[OUT_INDEX_W-1:0];
-  assign retire_join  = alloc.valid && alloc.park && alloc.tail == retire_pick;
-  assign retire_owner = alloc.valid && alloc.park && alloc.owner == retire_pick;
+  assign retire_pick = retire_first[OUT_INDEX_W-1:0];
+  assign retire_choice = '{
+          valid: retire_first[OUT_INDEX_W],
+          entry: retire_pick,
+          next_valid: ctrl_q[retire_pick].next_valid,
+          next: ctrl_q[retire_pick].next,
+          tail: ctrl_q[retire_pick].tail
+      };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retire       <= '0;
       retire_start <= '0;
     end else begin
       if (retire_first[OUT_INDEX_W]) retire_start <= retire_pick + 1'b1;
-      retire.valid      <= retire_first[OUT_INDEX_W];
-      retire.entry      <= retire_pick;
-      retire.next_valid <= ctrl_q[retire_pick].next_valid || retire_join;
-      retire.next       <= retire_join ? alloc.entry : ctrl_q[retire_pick].next;
-      retire.tail       <= retire_owner ? alloc.entry : ctrl_q[retire_pick].tail;
     end
   end
 
