@@ -46,7 +46,7 @@ setting                    value                             reason
 ``GDS_ALLOW_EMPTY``        ``fake.*``                        The macros have no layout.
 ``CORNER``, ``CORNERS``    WC for mapping, WC and BC         The macro Liberty views have one corner, which is
                                                              read at both.
-``CORE_UTILIZATION``       40 % when no die is set
+``CORE_UTILIZATION``       40 % when no die is set           The fabric port config sets 30 %.
 ``PLACE_DENSITY``          0.60
 ``MACRO_PLACE_HALO``       2 2
 ``NUM_CORES``              ``nproc``, at most 2, unless set  The build machines are shared.
@@ -150,48 +150,53 @@ before mapping (the same measure as ``make elab``).
 Unit configs
 ~~~~~~~~~~~~
 
-``make pnr`` lays out every unit config below in this order. A unit of at most
-40,000 cells at full size is laid out whole. A larger one is laid out with the
-entry or set counts that its config passes to the top as parameters
-(``VERILOG_TOP_PARAMS``, set only when ``syn/run_synth.sh`` runs in its
-``pnr`` mode, so that ``make synth`` with a unit config times the full size).
-These are the smallest counts that the unit and the
-RAM wrappers accept with every group clock gate in use, because none of the
-large units comes below 40,000 cells with them. Only the CRC tree (30 x 30 um, set by its 304 pins)
-and the allocator (40 x 40 um, about 700 pins) set a die size, and every other
-unit takes a core utilization of 40 %.
+``make pnr`` lays out every unit config below in this order. A unit is laid
+out at its full size unless its config passes smaller entry counts to the top
+as parameters (``VERILOG_TOP_PARAMS``). A config does that only when
+``syn/run_synth.sh`` runs in its ``pnr`` mode, so ``make synth`` with a unit
+config still times the full size. The smaller counts are the smallest that
+the unit and the RAM wrappers accept with every group clock gate in use. The
+filter is laid out at its full size, because fewer sets put its ways in flops
+and double its cells (104,446 at 16 sets).
 
-======================  ===========  ===========  ============================================
-config                  cells, full  cells, size  layout size
-======================  ===========  ===========  ============================================
-``sfx_link_crc16``      1,063        1,063        full
-``sfx_phy_beat``        1,508        1,508        full
-``sfx_power_mgr``       2,355        2,355        full, with the 16 tracker clock gates
-``sfx_out_alloc``       2,272        2,272        full
-``sfx_link_switch``     7,603        7,603        full, three links
-``sfx_cfg``             9,581        9,581        full
-``sfx_link_tx``         19,616       19,616       full, with the replay buffer macros
-``sfx_link_rx``         31,877       31,877       full
-``sfx_fabric_port``     40,224       40,224       full, the unit has no size parameter
-``sfx_out_tracker``     109,215      52,416       8 entries (``ENTRIES``), one per group, with
-                                                  the 8 group clock gates
-``sfx_sharer_filter``   50,092       not run      16 sets, ways in flops, full pin table
-``sfx_in_tracker``      190,560      not run      8 request entries, 8 CompAck slots, 16
-                                                  remote snoop entries, with the 8 group
-                                                  clock gates
-``sfx_export_snoop``    151,811      not run      8 foreign and 16 eviction entries
-``sfx_link_quad``       62,039       62,039       full, the unit has no size parameter
-======================  ===========  ===========  ============================================
+Three units set a die size, because their pins need more perimeter than their
+cells give: the CRC tree (30 x 30 um, 304 pins), the allocator (40 x 40 um,
+about 700 pins) and the link switch (130 x 130 um, 4,916 pins). The fabric
+port takes a core utilization of 30 %, because global routing around its
+eight FIFO macros overflows at 40 %. Every other unit takes 40 %.
 
-Cells at full size are those of the synthesis runs in Timing of each unit,
-and cells at the layout size those of the flow's synthesis in ``make pnr``.
-Sizes between these do not fit the RAM wrappers, because 16 entries of
+======================  ==============================================  =======  =======
+config                  layout size                                     cells    commit
+======================  ==============================================  =======  =======
+``sfx_link_crc16``      full                                            1,063    ed42c6b
+``sfx_phy_beat``        full                                            1,508    df95dda
+``sfx_power_mgr``       full, with the 16 tracker clock gates           2,465    989f308
+``sfx_out_alloc``       full                                            2,300    989f308
+``sfx_link_switch``     full, three links                               7,603    b703cd4
+``sfx_cfg``             full                                            9,581    b703cd4
+``sfx_link_tx``         full, with the 5 replay buffer macros           19,452   80507a6
+``sfx_link_rx``         full                                            31,278   80507a6
+``sfx_fabric_port``     full, with the 8 FIFO macros                    40,224   be767b6
+``sfx_out_tracker``     8 entries (``ENTRIES``), one per group, with    51,909   80507a6
+                        the 8 group clock gates
+``sfx_sharer_filter``   full, with the 16 way macros                    50,092   62fa61b
+``sfx_in_tracker``      8 request entries, 8 CompAck slots, 16 remote   80,102   80507a6
+                        snoop entries, with the 8 group clock gates
+``sfx_export_snoop``    8 foreign and 16 eviction entries               123,730  80507a6
+``sfx_link_quad``       full, the unit has no size parameter            62,130   80507a6
+======================  ==============================================  =======  =======
+
+Cells are those of the flow's synthesis at the layout size, the first stage
+of ``make pnr``. The filter's figure is that of its full-size unit run in
+Timing of each unit, because it has not been laid out. The inbound tracker,
+the export snoop engine and the quad link were run only to the end of that
+synthesis stage (the flow's ``synth`` target with ``SFX_FLOW_MODE=pnr``).
+
+No size between full and these fits the RAM wrappers, because 16 entries of
 either tracker would need a 32-row buffer, for which ``sfx_ram_1r1w`` has no
-macro. Most of the outbound tracker does not scale with its entries, so 8
-entries still take 52,416 cells. The export snoop engine keeps the 64
-contexts of the inbound entries, and the filter keeps its 120-slot pin table,
-so both are expected to stay above 40,000 cells too. The quad link has no
-size parameter.
+macro. Most of the outbound tracker does not scale with its entries. At 8
+entries the outbound tracker's beat buffer and the inbound tracker's request
+buffer are at or below 4,096 bits, so they are flops and not macros.
 
 The sharer filter and the link units take the unit itself as the top. The
 stream interface is typed, so the outbound tracker, the inbound tracker and
@@ -388,20 +393,21 @@ Unit layout
 ~~~~~~~~~~~
 
 Each unit was run alone as ``syn/run_synth.sh pnr syn/config_<unit>.mk``, the
-script of ``make pnr`` with one config, at ``NUM_CORES=2`` on an 8-core
-machine shared with simulation jobs. Slack is after routing, with extracted
+script of ``make pnr`` with one config, with ``NUM_CORES`` at 2 or 3 on an
+8-core machine shared with other runs. Slack is after routing, with extracted
 parasitics and propagated clocks. Cells and area after layout count logic
-cells, port buffers, clock tree and hold buffers, not tap and fill cells, and
-macros are given apart.
+cells, port buffers, clock tree and hold buffers, not tap and fill cells. The
+area does not include the macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 9 9 9 8 8 8 8 6 7 11
+   :widths: 16 8 8 8 6 8 8 8 8 5 6 11
 
    * - unit
      - cells after synthesis
      - cells after layout
      - area (um²)
+     - macros
      - setup WC (ps)
      - setup BC (ps)
      - hold WC (ps)
@@ -413,6 +419,7 @@ macros are given apart.
      - 1,063
      - 1,367
      - 197.4
+     - 0
      - +173.2
      - +438.3
      - +167.7
@@ -424,6 +431,7 @@ macros are given apart.
      - 1,508
      - 2,209
      - 271.6
+     - 0
      - +477.3
      - +574.8
      - +43.5
@@ -432,56 +440,103 @@ macros are given apart.
      - 0
      - df95dda
    * - ``sfx_power_mgr``
-     - 2,355
-     - 2,967
-     - 351.1
-     - +297.8
-     - +319.1
-     - +10.3
-     - +1.9
+     - 2,465
+     - 3,086
+     - 363.8
+     - 0
+     - +306.7
+     - +323.7
+     - +4.7
+     - -0.6
      - 0
      - 0
-     - df95dda
+     - 989f308
    * - ``sfx_out_alloc``
-     - 2,272
-     - 2,989
-     - 336.9
-     - -104.9
-     - +300.6
-     - +51.5
-     - +40.0
+     - 2,300
+     - 2,908
+     - 323.8
+     - 0
+     - +28.0
+     - +406.6
+     - +48.2
+     - +38.1
      - 0
      - 0
-     - 33272ca
+     - 989f308
+   * - ``sfx_cfg``
+     - 9,581
+     - 11,137
+     - 1,639.6
+     - 0
+     - +148.3
+     - +558.0
+     - +30.8
+     - +31.9
+     - 0
+     - 0
+     - b703cd4
+   * - ``sfx_link_tx``
+     - 19,452
+     - 21,246
+     - 2,809.4
+     - 5
+     - +64.8
+     - +403.7
+     - +35.1
+     - +7.4
+     - 0
+     - 0
+     - 80507a6
+   * - ``sfx_out_tracker``
+     - 51,909
+     - 52,456
+     - 7,440.9
+     - 0
+     - +110.5
+     - +395.1
+     - +33.3
+     - +23.9
+     - 0
+     - 0
+     - 80507a6
 
-The CRC tree has no clock and is timed port to port against the virtual
-clock, so its figures come from the port budgets alone. The power manager
-places the 16 tracker clock gates, but in this unit their
-outputs are ports, so the gated clock trees and the entry flops behind them
-are not part of its timing.
+Every unit in the table passes except the power manager. The CRC tree has no
+clock and is timed port to port against the virtual clock, so its figures
+come from the port budgets alone. The outbound tracker is the one unit laid
+out with its group clock gates driving entry flops. It took 1 h 52 min and
+17.4 GB at its peak in detailed routing, and the link transmitter took 41 min
+and 7.6 GB.
 
-``sfx_out_alloc`` fails setup at WC on 6 endpoints, every one a port-to-port
-path from ``retire`` to ``alloc`` (worst ``retire[13]`` to ``alloc[5]``).
-Under the port budgets such a path has 667 ps inside the unit. The unit was
-run once and misses ``make pnr``. Whether the same path meets timing inside
-the tracker is not known, because the tracker has not been laid out.
+The power manager misses hold at BC by 0.6 ps on 14 of its 16 gated clock
+outputs (``ot_group_clk``, ``it_group_clk``). The output budget (a minimum
+delay of -10 ps from the clock arrival at a unit flop) asks each of them to
+leave the unit at least 10 ps after the clock reaches the unit's flops, and
+the clock gate's output leaves 9.4 ps after. In the bridge these clocks drive
+the tracker entry flops and are balanced with the rest of the tree by clock
+tree synthesis, and in the tracker tops the gates drive their own flops. The
+check is kept, because every port takes a minimum and a maximum delay, and
+no RTL change reaches it.
 
-``sfx_link_tx`` did not finish. It was stopped in detailed routing after 77
-minutes, at the start of the router's second pass, with 5,376 violations
-left after the first. Its best figures are those after the repair at global
-routing, with estimated parasitics: setup +81.1 ps and hold +0.8 ps over
-both corners, no failing endpoint.
+The link switch has no routed result. After global routing, with estimated
+parasitics, it missed setup at WC by 69.2 ps on 781 endpoints, mostly wire
+between the pins spread around its die (worst ``rx_dat_valid[1]`` to
+``xs_dat_in_data[52]``). Its forward paths are combinational by design, so
+they need registers before the unit can pass. The runs that reached detailed
+routing were stopped for memory, because other layouts shared the machine.
 
-At clock tree synthesis the write pins of its five fakeregfile_64x64 replay
-macros failed hold by up to 23.0 ps on 99 endpoints, and the flow's hold
-repair fixed them with 181 buffers. The worst path after that repair, at BC
-from ``u_pack.u_dat_queue`` to ``wdata_in[49]``, shows the cause. The macro
-Liberty view has one corner, so it asks for 50 ps of hold at BC as at WC.
-The clock tree synthesis builds a separate tree for the macros, and its last
-stage to ``wclk`` takes 158.7 ps at BC, so the clock reaches the macro at
-261.2 ps and the launching flop at 175.6 ps. The data must then take 135.6 ps,
-of which the flop's clock-to-output gives 49.3 ps. At WC the same pins see
-2 ps of skew and pass by 148.6 ps.
+Two more units have no finished layout. The link receiver's detailed routing
+was ended when the machine ran out of memory, in the router's third pass
+with 1,192 violations left (80507a6). After global routing, in the flow's
+own report with estimated parasitics, it had setup +118.9 ps and no hold
+violation. The fabric port at 30 % utilization routes globally with no
+overflow, with setup +19.4 ps and no hold violation in the same report
+(be767b6), and its detailed routing had not finished.
+
+The macro Liberty views have one corner, so they ask for 50 ps of hold at BC
+as at WC, and the clock tree synthesis builds a separate tree for the macros,
+which reaches them later than the flops at BC. The flow's hold repair fixes
+the write pins of the replay macros in the link transmitter (221 hold buffers
+at clock tree synthesis and 23 after global routing).
 
 Read latency
 ------------
@@ -560,12 +615,13 @@ Not yet run
 - Synthesis, timing, size and layout of the quad build. Its own units (the
   beat adapter, the link switch with three links and the quad link) are timed
   alone above.
-- Layout of every unit that is not in the table of Unit layout, so no unit
-  with macros has passed ``make pnr`` yet (``sfx_link_tx`` did not finish).
-  Neither tracker has been laid out with its group clock gates, because the
-  smallest outbound tracker takes 52,416 cells, and the inbound tracker, the
-  filter and the export snoop engine have not been synthesized at their
-  layout sizes.
+- Layout of the sharer filter (50,092 cells with its 16 way macros), the
+  inbound tracker, the export snoop engine and the quad link. The last three
+  stay above 60,000 cells at their smallest sizes, and the outbound tracker
+  at 51,909 cells already took 17.4 GB of the 24 GB of the build machine, so
+  they need sub-unit tops, which are not written. Most ports between their
+  submodules face logic rather than a flop, so such tops need port budgets
+  of their own.
 - A full duo synthesis of the pipelined RTL (after f056210).
 - The gate-level test of the synthesized netlist, and the check that it
   leaves reset with every control output known.

@@ -107,10 +107,10 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions (four reads), with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7, quad 3 addresses with every eviction entry held for an owed WbCancel | no violation or deadlock | pass in 14.6 s, 8.2 s, 8.7 s, 21.8 s, 41.5 s, 272.2 s, 137.3 s, 44.5 s, 84.5 s and 44.2 s, on a machine at a load of 10 to 25; the owed-cancel configuration without the specification's rule reports the deadlock, as it must | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
 | link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 17 s, credit at depth 14 in 11 s, replay limit at depth 21 in 13 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit ef8326d | `make formal` |
-| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 252 s of its 300 s limit, planted fault caught, on commit ef8326d | `make formal` |
+| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 164 s of its 300 s limit, planted fault caught, on commit 4a2c8c9 (252 s on ef8326d) | `make formal` |
 | fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 6 s, planted fault caught, on commit ef8326d | `make formal` |
 | line and branch coverage of `rtl/` and the cover points of the bound checkers | at least 90 % per unit and for the block, every cover point hit | partial run only: the unit benches and 25 of the duo system tests gave 98.3 % of lines and 97.3 % of branches for the block, every unit above 96 %, with 3 cover points not hit; the quad benches and the other system tests were not run | `make coverage` |
-| unit layout at 600 MHz, setup and hold at WC and BC | every net routed, no DRC, no negative slack | pass: CRC tree (WC setup +173.2 ps, BC hold +88.4 ps), beat adapter (+477.3, +38.5), power manager with 16 clock gates (+297.8, +1.9); fail: outbound allocator, WC setup -104.9 ps; link transmitter not finished; other units not run (`doc/synthesis.rst`) | `make pnr` |
+| unit layout at 600 MHz, setup and hold at WC and BC | every net routed, no DRC, no negative slack | pass: CRC tree, beat adapter, outbound allocator (WC setup +28.0 ps), configuration block, link transmitter with its 5 replay macros (BC hold +7.4 ps), outbound tracker at 8 entries with its 8 group clock gates (WC setup +110.5 ps, BC hold +23.9 ps); fail: power manager, BC hold -0.6 ps on its gated clock outputs; link switch not routed; link receiver and fabric port not finished; filter, inbound tracker, export snoop engine and quad link not run (`doc/synthesis.rst`) | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 513,475 cells, 67,950 flops, 41,696 flop-array bits on commit fdae457 (499,547 cells on 663e677, before the pipeline registers of this round) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 3 h 1 min on a shared machine: 573,406 cells, 133,909.5 um², WC setup +12.5 ps with no failing endpoint, BC hold -12.8 ps (698 endpoints, all into macro data pins), on commit f056210, before the pipelining of this round | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | every unit passes: inbound tracker +115.8 ps, export snoop engine +98.4 ps, outbound tracker +160.1 ps, sharer filter +57.0 ps, fabric port +296.5 ps, link transmitter +119.5 ps, link receiver +509.0 ps, power manager +280.8 ps, configuration block +277.9 ps, quad link +400.9 ps, link switch with three links +223.5 ps, beat adapter +513.4 ps; hold at BC fails only into macro data pins (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
@@ -124,9 +124,9 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 ## Known issues
 
 - Quad: the build has had no synthesis and no `make size`, and no efficiency, latency or power measurement.
-- `make pnr` has not passed. The CRC tree, the beat adapter and the power manager with its 16 clock gates are laid out at both corners with no negative slack, no DRC and every net routed. The outbound allocator misses WC setup by 104.9 ps on 6 port-to-port endpoints (`retire` to `alloc`), after one run. The link transmitter, the one unit with macros that was started, was stopped in detailed routing after 77 minutes with 5,376 router violations after its first pass (setup +81.1 ps and hold +0.8 ps after global routing). The other units were not run. The outbound and inbound trackers, the filter, the export snoop engine and the quad link stay above 40,000 cells at the smallest sizes their parameters take (the outbound tracker with 8 entries is 52,416 cells), so the gate cannot pass for them without smaller sub-unit tops (`doc/synthesis.rst`).
+- `make pnr` has not passed. Of its 14 unit configs, 6 are laid out at both corners with no negative slack, no DRC and every net routed (`doc/synthesis.rst`, Unit layout). The power manager misses hold at BC by 0.6 ps on 14 of its 16 gated clock outputs, because the output budget asks a port to leave 10 ps after the clock reaches the unit's flops and a clock gate's output leaves 9.4 ps after. No RTL change reaches it, and in the bridge these clocks are balanced with the tree. The link switch with three links has no routed result: after global routing it missed WC setup by 69.2 ps on 781 endpoints, on forward paths that are combinational by design and run between pins spread around a die set by its 4,916 pins, so it needs registers. The link receiver and the fabric port have no finished layout. The receiver's detailed routing was ended by the machine running out of memory, with 1,192 violations left in the router's third pass (setup +118.9 ps and no hold violation after global routing), and the fabric port, whose global routing overflowed around its eight FIFO macros at 40 % utilization, routes globally at 30 % (setup +19.4 ps, no hold violation) and did not finish detailed routing. The sharer filter (50,092 cells with its 16 way macros) has not been laid out, and the inbound tracker (80,102 cells at its smallest sizes), the export snoop engine (123,730) and the quad link (62,130) need sub-unit tops, which are not written, because the outbound tracker at 51,909 cells already took 17.4 GB of the machine's 24 GB.
 - Macro hold: the fakeram and fakeregfile Liberty views have one corner, so they ask for 50 ps of hold at BC as at WC, and the macros sit on their own branch of the clock tree, whose BC arrival is 261.2 ps against 175.6 ps at the launching flop. The flow's hold repair fixed the write-data pins of the one macro unit that reached it with 181 buffers.
-- The full duo synthesis (`make synth`) meets 600 MHz at WC before placement on commit f056210 (+12.5 ps), but the RTL since then (the pipelining of the last round and the fixes of this one: rotating outbound picks, the remote snoop hold, the owed-line compare of the eviction pool, the receiver's replay-request limit, the CompAck link hold) has not been through a full run or the unit runs. Hold at BC fails by up to 12.8 ps on 698 endpoints, every one into the write data pin of a macro, which is left to hold repair after placement. Two unit flops of constant error code bits (`u_link.err[144]`, the inbound tracker's `err[149]`) are reported unconstrained.
+- The full duo synthesis (`make synth`) meets 600 MHz at WC before placement on commit f056210 (+12.5 ps), but the RTL since then (unit pipelining, rotating outbound picks, the remote snoop hold, the owed-line compare of the eviction pool, the receiver's replay-request limit, the CompAck link hold, the allocator's retire register) has not been through a full run, and of the unit runs only the layouts of `doc/synthesis.rst` cover it. Hold at BC fails by up to 12.8 ps on 698 endpoints, every one into the write data pin of a macro, which is left to hold repair after placement. Two unit flops of constant error code bits (`u_link.err[144]`, the inbound tracker's `err[149]`) are reported unconstrained.
 - Size: 573,406 cells after technology mapping (`make synth`, f056210), 3.8 times the plan's estimate of about 150,000, and 513,475 generic cells in the last `make size` (fdae457). The payloads of the inbound request entries, the export snoop contexts and eviction entries and the pin table's slots are still in flops. Each field is read by several ports or written by two sources in one cycle, and 64-row RAMs below 4,096 bits stay in flops in the RAM wrapper, so a move needs wide merged RAMs per reading port, which has not been done.
 - The unloaded cross-socket read with the link starting in standby takes 128 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget. The link slot efficiency at a 24-cycle PHY fell from 100.00 % to 96.82 % with the inbound tracker's registered inputs, because the CompAck table's entries live a few cycles longer.
 - A far end that awaits no replay and has nothing unacknowledged (for example one that failed on acknowledgement time-outs alone) still has no rule that makes its link fatal while `phy_link_up` stays high, so its requests toward the failed link could wait for good. A receive-silence time-out needs the PHY's exit skew between the two ends to be specified. Found by reasoning, no test reaches it.
@@ -134,7 +134,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - Link power entry: the port-rule monitors judge the handshake rules only in their own tests, because pm_credits (a side asks for entry with a credit of the link not returned), pm_withdraw, pm_hold (a sequenced flit while its LCTL_PM_REQ is out) and pm_resend still fire in some flow and random tests of both benches (for example `quad/random_power_600019`, `quad/rd_own_sharers_drop_low`, `quad/out_data_fair`). By reasoning, an outbound entry waiting for read data, a writeback pull or completion, or an export snoop waiting for its answer holds no link, and the peer's credit return can overtake the message it waits for. pm_withdraw may be stricter than the specification for an LCTL_PM_NAK already on its way when the peer withdrew. These were not traced.
 - The completion bound of the specification under fair backpressure alone is 16.9 million cycles on duo and 464 million on quad at full load, because pool waits nest. It is checked for every request of the system tests against the traffic of each run, but for the random tests it lies far above what they reach, and the 200,000-cycle hang watchdog ends a hung random test first. On quad it is too loose to see a starved read, so `quad/out_data_fair` checks a bound of its own. The derivation is by hand and has no proof or model behind it.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.0955. The register default is 1.
-- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 252 s of its 300 s limit on commit ef8326d (19 s on 606ce0b), because its harness now holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit lies beyond the depth of the link proofs.
+- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 252 s of its 300 s limit on commit ef8326d and 164 s on 4a2c8c9 (19 s on 606ce0b), because its harness holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit lies beyond the depth of the link proofs.
 - `make coverage` is outside CI and has not run in full: a partial run left three cover points of the bound checkers never hit (a committed responder backing out of power entry, a replay starting during power entry, and the quad same-line requests from two sockets in one cycle, whose quad tests were not in that run).
 - Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), `quad-2addr` leaves out RdShared, and `quad-2addr-evict` stops after four reads, each to fit the five-minute limit. `quad-3addr-held` has one eviction entry and RdOwn only, and the fabric's writeback credits are not modelled. `quad-2addr-wb` took 272 s of the 300 s limit on a loaded machine. The model's remote snoop answers after its combined response, as the RTL now does, and the case where the broadcast returns dirty data while a writeback's data is held is exercised only by the inbound unit bench.
 - The random soak (`make soak`, 200 duo and 100 quad runs) ran on commit 501058a, before the fixes of this round, and has not run on the RTL of this round. Its five failing quad seeds were the testbench fabric fault of RR-25 and are listed tests now.
