@@ -844,12 +844,13 @@ An LSNP from H takes a remote snoop entry ``s`` at R (one SNP credit). Entry
 ``s`` searches the outbound tracker for A, broadcasts one fabric snoop to every
 caching agent (``req_node`` = ``home_node`` = 31, ``home_tag`` = ``{TAG_SNP,
 s}``) and collects the combined response. Unless its first search took
-writeback data, it then searches the outbound tracker again, and keeps
-searching while a writeback of A there still waits for its data, because a
-writeback that was still queued at the first search can have taken the line's
-data meanwhile. It answers only after the combined response and any second
-search, with LRSP_SNP_I or LRSP_SNP_S, or with two data flits (meta DMETA_SNP_I
-or DMETA_SNP_S) to the snoop's src_tag.
+writeback data or the combined response carries data or poison, it then
+searches the outbound tracker again, and keeps searching while a writeback of
+A there still waits for its data, because a writeback that was still queued at
+the first search can have taken the line's data meanwhile. It answers only
+after the combined response and any second search, with LRSP_SNP_I or
+LRSP_SNP_S, or with two data flits (meta DMETA_SNP_I or DMETA_SNP_S) to the
+snoop's src_tag.
 Writeback data taken by either search leaves the outbound buffer as these data
 flits, with the state that the broadcast left in the socket. The entry then
 frees and returns its SNP credit. The crossing rules with writebacks at R are
@@ -1018,9 +1019,12 @@ review.
    * - a remote snoop of A at R, the outbound writeback of A waits for the
        agent's data (SRCH_BUSY)
      - The snoop broadcast finds the agent's writeback not yet sent, so the
-       agent answers with data and later sends WbCancel. If the agent's data
-       reaches the entry after the combined response, the snoop entry searches
-       again and takes it.
+       agent answers with data and later sends WbCancel. Data that reaches the
+       entry after the first search is taken by the second search, unless the
+       home has completed the writeback by then. In that case the writeback
+       frees and drops its data, and the snoop answers LRSP_SNP_I or LRSP_SNP_S
+       from its combined response alone, which is safe for the reason in the
+       next row.
    * - a remote snoop of A at R, the outbound writeback holds the data
        (SRCH_DATA)
      - The snoop takes the data and marks the writeback stale. The data flits
