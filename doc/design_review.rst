@@ -512,9 +512,10 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        a waiting entry a whole round.
      - ``sys/out_data_fair``, ``sys/drain_fair``, ``quad/out_data_fair``,
        ``quad/drain_fair``, ``out_tracker/fair_data``,
-       ``out_tracker/fair_drain``
-     - pass. Reads parked on a deep wake list at a link loss can still drain
-       past Tdrain (``out_tracker/fair_drain_deep``, listed known)
+       ``out_tracker/fair_drain``, ``out_tracker/fair_drain_deep``
+     - pass. A read parked on a wake list at a link loss still waits up to a
+       round of the response pick for each request ahead of it, which
+       Tdrain counts.
    * - RR-29
      - Quad testbench: the platform reset lowered ``rst_n`` and
        ``phy_link_up`` with blocking assignments at a clock edge, so the

@@ -1274,7 +1274,7 @@ A few cases fall outside these assumptions and have their own rule:
 
 * A request that is open at its bridge when the link to the line's home
   becomes fatal there completes, with the error of the section on the fatal
-  link error, within ``Tdrain`` = (2 x 64 + 16) B + 8 cycles of the error.
+  link error, within ``Tdrain`` cycles of the error, given below.
 * The far end of a link that failed by the replay limit sees the error when
   its own replays run out or when the replay that it awaits runs past the
   receiver's limit, within ``Tdetect`` = 9 (112 + 64 F + 2L + 16) cycles for
@@ -1287,11 +1287,67 @@ A few cases fall outside these assumptions and have their own rule:
 * A request that was open while an agent held its answers, or the fabric its
   credits, beyond ``B`` has no bound.
 
+``Tdrain`` follows from the drain in the outbound tracker. An entry that waits
+for data from the lost socket gets poisoned Data from the rotating data pick,
+and any other entry of that socket gets its ErrComp from the rotating response
+pick. A parked request becomes the owner only when the one ahead of it has
+retired through the retire port, whose pick rotates as well, so every step of
+a wake list can wait a whole round of the response pick. ``D`` is the number
+of requests for the line ahead of the request in the outbound tracker, the
+owner included, counted at the error or, for a request still queued at the
+fabric port, when it takes its entry (at most 63). The fabric port serves the
+tracker in rotation with the other sources of a class, so ``G_R`` response
+sources and ``G_D`` data sources that send during the drain (at most 4 and 3)
+share the credits. With one credit a send follows the one before it within
+B + 3 cycles, the port's credit count and output registers included, so the
+tracker sends a response within ``t_R`` = G_R (B + 3) cycles and a data beat
+within ``t_D`` = G_D (B + 3) cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 15 15
+
+   * - term
+     - formula and meaning
+     - G_R = G_D = 1
+     - G_R = 4, G_D = 3
+   * - ``Tfirst``
+     - max((2 x 64 + 3) t_D + B + 8, 66 t_R), the owner of every line is done,
+       after its poisoned Data (a round of the data pick over 64 entries, two
+       beats each, and the output queue) and its requester's CompAck, or after
+       its ErrComp
+     - 4,625
+     - 13,795
+   * - ``Tport``
+     - 32 (t_R + B + 74), a request queued at the port is allocated, 32
+       allocations of the rotating arbiter (``ROTATE_QUANTUM`` = 1) with one
+       retirement in every t_R + B + 74 cycles once the owners are done
+     - 4,512
+     - 7,872
+   * - ``Tstep``
+     - 64 t_R + 66, a parked request becomes the owner, gets its ErrComp after
+       a round of the response pick over 64 entries and retires after a round
+       of the retire port
+     - 2,306
+     - 9,026
+   * - ``Tdrain``
+     - Tfirst + Tport + 66 t_R + D Tstep, the bound
+     - 11,447 + 2,306 D
+     - 30,907 + 9,026 D
+
+The values are those of ``B`` = 32, and ``D`` = 63 gives 599,545 cycles with
+every source busy. In quad the entries of the other links retire at their own
+pace, so a request still queued at the port waits up to ``Talloc`` instead of
+``Tport``. Like ``Treq``, ``Tdrain`` is derived by hand and not checked by a
+proof or a model.
+
 The testbenches check every request against ``Treq`` with ``L``, ``R`` and
 ``B`` of the run (``B`` = 32 for their agents and fabric) and with ``N_R``,
 ``N_H``, ``M_H``, ``X_H`` and ``E`` taken from the lines that the agents have
-used so far. Every test also checks at its end that every request has
-completed and every credit has returned.
+used so far. A request open at a lost link is checked against ``Tdrain`` with
+``G_R`` = 4 and ``G_D`` = 3, counting in ``D`` every other request of its line
+that was open at the error or offered after it. Every test also checks at its
+end that every request has completed and every credit has returned.
 
 Power
 -----
@@ -1508,17 +1564,18 @@ the receiver's limit, or a fall of ``phy_link_up`` outside reset, sets
 ``STATUS.link_fatal`` for that link, logs the error and raises the interrupt.
 The link stops sending, and everything that waits on it is drained:
 
-* outbound reads complete with Data GRANT_ERR and poison (2 beats), outbound
-  writebacks with FRSP_ERR_COMP;
+* outbound reads already issued to the link complete with Data GRANT_ERR and
+  poison (2 beats), other outbound reads and writebacks with FRSP_ERR_COMP;
 * inbound entries and CompAck table entries of that socket send CompAck to the
   home agent for any grant they hold, release their pins and free;
 * export snoops and evictions waiting on that socket count it as answered, and
   the home agent gets FRSP_SNP_POISON;
 * new requests for lines homed on that socket complete with FRSP_ERR_COMP.
 
-A message of that link that the receiver took before the error but that reaches
-its unit after the drain is dropped and logged as ERR_NO_ENTRY. Only a reset
-clears the state.
+Every request open at the error completes within ``Tdrain`` of the section on
+the completion bound. A message of that link that the receiver took before the
+error but that reaches its unit after the drain is dropped and logged as
+ERR_NO_ENTRY. Only a reset clears the state.
 
 A fatal link error ends coherence across that link, with the socket at its far
 end (the lost socket). From the error on, the copies that the lost socket holds

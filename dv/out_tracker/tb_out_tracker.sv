@@ -58,8 +58,12 @@ module tb_out_tracker;
   int deliver_bound = -1;  // last home beat to last beat at the requester
   int drain_bound = -1;  // link death to completion of a request open then
   bit fresh_after_death;  // new requests after the link death go to lines not used before
+  int drain_lines = -1;  // most requests on one line at the link death that drain_bound assumes
   int deliver_wait_max = 0;
   int drain_max = 0;
+  int drain_place[int];  // by txn id, requests ahead on its line at the link death, -1 if not arrived
+  int drain_lines_seen = 0;
+  int line_open[line_addr_t];  // requests of each line open at the link death
 
   // ---------------------------------------------------------------------------
   // DUT SIGNALS
@@ -1442,6 +1446,21 @@ module tb_out_tracker;
   task automatic link_death();
     dead = 1'b1;
     dead_cycle = cycle;
+    // requests on each line at the death, counted for the drain bound
+    foreach (all_txns[i]) begin
+      txn_c x;
+      x = all_txns[i];
+      if (!x.port_error && !x.ended && (x.arrived || x.complete_cycle < 0)) begin
+        line_open[x.addr]++;
+        if (line_open[x.addr] > drain_lines_seen) drain_lines_seen = line_open[x.addr];
+      end
+      if (!x.port_error && x.complete_cycle < 0) begin
+        drain_place[x.id] = -1;
+        if (x.arrived && !x.ended) begin
+          foreach (lines[x.addr].queue[k]) if (lines[x.addr].queue[k] == x) drain_place[x.id] = k;
+        end
+      end
+    end
     link_usable <= 1'b0;
     link_rsp_queue.delete();
     link_dat_queue.delete();
@@ -2023,6 +2042,7 @@ module tb_out_tracker;
     void'($value$plusargs("fair_return=%d", fair_return));
     void'($value$plusargs("deliver_bound=%d", deliver_bound));
     void'($value$plusargs("drain_bound=%d", drain_bound));
+    void'($value$plusargs("drain_lines=%d", drain_lines));
     fresh_after_death = $test$plusargs("fresh_after_death");
     void'($urandom(seed));
 
@@ -2294,6 +2314,30 @@ module tb_out_tracker;
       end
       $display("STATS open at the link death %0d, last completed %0d cycles after it, bound %0d",
                open_at_death, drain_max, drain_bound);
+      $display("STATS most requests on one line at the link death %0d, bound assumes %0d",
+               drain_lines_seen, drain_lines);
+      for (int k = -1; k < OUT_ENTRIES; k++) begin
+        int count;
+        int longest;
+        count = 0;
+        longest = 0;
+        foreach (drain_place[id]) begin
+          if (drain_place[id] == k && all_txns[id].complete_cycle > dead_cycle) begin
+            count++;
+            if (all_txns[id].complete_cycle - dead_cycle > longest)
+              longest = all_txns[id].complete_cycle - dead_cycle;
+          end
+        end
+        if (count > 0 && k < 0)
+          $display("STATS drain of requests queued at the port at the death: %0d, longest %0d cycles",
+                   count, longest);
+        else if (count > 0)
+          $display("STATS drain of requests %0d places back on their line at the death: %0d, longest %0d cycles",
+                   k, count, longest);
+      end
+      if (drain_lines >= 0 && drain_lines_seen > drain_lines)
+        fail($sformatf("%0d requests on one line at the link death, drain bound assumes %0d",
+                       drain_lines_seen, drain_lines));
       if (open_at_death == 0) fail("no request open at the link death");
       if (drain_max > drain_bound) fail($sformatf("drain took %0d cycles, bound %0d", drain_max,
                                                   drain_bound));

@@ -89,18 +89,38 @@ module tb_bound_mon
   // Requests for lines homed on the lost socket must complete by the drain.
   // At the far end of a replay-limit error the drain waits for the bridge's
   // own replays to run out.
+  // Each request may wait behind every other open request of its line.
   function automatic void link_failed(int home, bit far_end);
+    longint start;
     longint deadline;
+    int on_line[line_addr_t];
+    int deepest;
     string where;
-    deadline = cycle + tb_cfg::drain_bound + (far_end ? tb_cfg::detect_bound : 0);
+    start = cycle + tb_cfg::drain_bound + (far_end ? tb_cfg::detect_bound : 0);
+    deepest = 0;
     foreach (requests[k])
-      if (homed_at(requests[k].line, home) && (requests[k].deadline == 0 || requests[k].deadline > deadline)) begin
-        requests[k].deadline = deadline;
-        requests[k].failed = cycle;
+      if (homed_at(requests[k].line, home)) begin
+        on_line[requests[k].line]++;
+        if (on_line[requests[k].line] > deepest) deepest = on_line[requests[k].line];
+      end
+    foreach (requests[k])
+      if (homed_at(requests[k].line, home)) begin
+        deadline = start + (on_line[requests[k].line] - 1) * tb_cfg::drain_step;
+        if (requests[k].deadline == 0 || requests[k].deadline > deadline) begin
+          requests[k].deadline = deadline;
+          requests[k].failed = cycle;
+        end
       end
     where = far_end ? "at the far end" : "here";
-    $display("[%0d] socket %0d: link to socket %0d failed %s, %0d requests open, each must complete within %0d cycles",
-             tb_cfg::now, SOCKET, home, where, requests.size(), deadline - cycle);
+    $display("[%0d] socket %0d: link to socket %0d failed %s, %0d requests open, up to %0d on one line, each must complete within %0d cycles and %0d more per request ahead",
+             tb_cfg::now, SOCKET, home, where, requests.size(), deepest, start - cycle, tb_cfg::drain_step);
+  endfunction
+
+  // A later request of the line can take its entry ahead of one still
+  // queued at the port, so every drained request of the line gets one more step.
+  function automatic void arrived_after_failure(line_addr_t line);
+    foreach (requests[k])
+      if (requests[k].deadline != 0 && requests[k].line == line) requests[k].deadline += tb_cfg::drain_step;
   endfunction
 
   function automatic void complete(int key, string how);
@@ -234,6 +254,7 @@ module tb_bound_mon
         if (requests.exists(key))
           tb_error($sformatf("socket %0d: node %0d offered tag %h while a request with that tag was open", SOCKET, req.src,
                              req.txn));
+        arrived_after_failure(req.addr);
         entry = '{start: cycle, line: req.addr, op: req.op, beats: 2'b00, deadline: 0, failed: 0,
                   excluded: tb_cfg::bound_hold, reported: 0};
         requests[key] = entry;
@@ -299,8 +320,8 @@ module tb_bound_mon
   function automatic void report();
     $display("completion bound, socket %0d: %0d requests checked, longest %0d cycles (%s), bound %0d cycles (%s)", SOCKET,
              checked, longest, longest_text, tb_cfg::request_bound, tb_footprint::text());
-    $display("completion bound, socket %0d: %0d drained at a link error (longest %0d cycles from the error, drain limit %0d), %0d excluded for answers held beyond B, %0d open at a reset, %0d still open",
-             SOCKET, drained, drained_longest, tb_cfg::drain_bound, excluded_hold, excluded_reset, requests.size());
+    $display("completion bound, socket %0d: %0d drained at a link error (longest %0d cycles from the error, drain limit %0d and %0d per request ahead), %0d excluded for answers held beyond B, %0d open at a reset, %0d still open",
+             SOCKET, drained, drained_longest, tb_cfg::drain_bound, tb_cfg::drain_step, excluded_hold, excluded_reset, requests.size());
     $display("fair backpressure, socket %0d: longest answer %0d cycles, longest egress credit gap %0d cycles, B = %0d, %0d answers owed during a hold not checked",
              SOCKET, answer_longest, egress_longest, tb_cfg::fair, answers_held);
   endfunction

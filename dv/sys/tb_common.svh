@@ -63,7 +63,8 @@ class tb_cfg;
   static int fair = 32;  // B of the testbench agents and fabric
   static int resends = 0;  // R, REPLAY_LIMIT in runs with bit errors
   static longint request_bound = 0;
-  static longint drain_bound = 0;
+  static longint drain_bound = 0;  // Tdrain with no request ahead on the line (D = 0)
+  static longint drain_step = 0;  // Tstep, added for each request ahead
   static longint detect_bound = 0;
   static bit bound_hold = 0;  // an agent or the fabric holds its answers beyond B this cycle
   static longint holds_seen = 0;  // cycles with such a hold
@@ -166,6 +167,7 @@ typedef struct {
   longint alloc;
   longint request;
   longint drain;
+  longint drain_step;
   longint detect;
 } tb_bound_t;
 
@@ -177,6 +179,7 @@ function automatic tb_bound_t tb_bound_terms(tb_bound_in_t in);
   tb_bound_t t;
   longint slot, req_credits, snp_credits, in_entries, queued, entry, pack_wait, issuers;
   longint foreign, ack_entry, pin_release, pin_wait, evict, evict_wait, park;
+  longint rsp_send, dat_send, first, port_wait;
   slot = in.sockets == 2 ? 1 : 2;
   req_credits = in.sockets == 2 ? 64 : 21;
   snp_credits = in.sockets == 2 ? 32 : 10;
@@ -213,7 +216,16 @@ function automatic tb_bound_t tb_bound_terms(tb_bound_in_t in);
   t.request = TbPowerAllowance + t.alloc + in.line_requesters * t.outbound;
 
   // lost link
-  t.drain = (2 * OUT_ENTRIES + 16) * in.fair + 8;
+  // Every response and data source of the fabric port counts as busy
+  // (G_R = 4, G_D = 3), because the agents' traffic goes on during a drain.
+  // In quad a request still queued at the port waits for the entries of the
+  // other links, so it adds Talloc.
+  rsp_send = 4 * (in.fair + 3);
+  dat_send = 3 * (in.fair + 3);
+  first = tb_max((2 * OUT_ENTRIES + 3) * dat_send + in.fair + 8, (OUT_ENTRIES + 2) * rsp_send);
+  port_wait = in.sockets == 2 ? 2 * REQUESTERS * (rsp_send + in.fair + 74) : t.alloc;
+  t.drain = first + port_wait + (OUT_ENTRIES + 2) * rsp_send;
+  t.drain_step = OUT_ENTRIES * rsp_send + 66;
   t.detect = 9 * (112 + slot * REPLAY_DEPTH + 2 * in.latency + 16);
   return t;
 endfunction
@@ -237,6 +249,7 @@ class tb_footprint;
     terms = tb_bound_terms(in);
     tb_cfg::request_bound = terms.request;
     tb_cfg::drain_bound = terms.drain;
+    tb_cfg::drain_step = terms.drain_step;
     tb_cfg::detect_bound = terms.detect;
   endfunction
 

@@ -113,6 +113,7 @@ task automatic test_drain_fair(input int cycles);
   longint errors;
   int waited;
   int late;
+  longint limit;
   class_reset(0, CLASS_RSP, 1, tb_cfg::fair);
   for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h040, 32'h1FE);
   for (int k = 0; k < 8; k++) lines[k] = home_line(1, 300000 + k);
@@ -138,7 +139,9 @@ task automatic test_drain_fair(input int cycles);
   u_phy01.down = 1;
   u_phy10.down = 1;
   fall = tb_cfg::now;
-  $display("[%0d] drain_fair: link down with 16 reads open, Tdrain %0d cycles", tb_cfg::now, tb_cfg::drain_bound);
+  // two reads per line, so each has at most one request ahead
+  limit = tb_cfg::drain_bound + tb_cfg::drain_step;
+  $display("[%0d] drain_fair: link down with 16 reads open, Tdrain %0d cycles", tb_cfg::now, limit);
 
   // new reads as fast as the credits allow
   for (int a = 0; a < REQUESTERS; a++) begin
@@ -171,11 +174,11 @@ task automatic test_drain_fair(input int cycles);
   for (int a = 0; a < REQUESTERS; a++) begin
     if (done_at[a] < 0) done_at[a] = tb_cfg::now;
     if (done_at[a] - fall > last) last = done_at[a] - fall;
-    if (done_at[a] - fall > tb_cfg::drain_bound) late++;
+    if (done_at[a] - fall > limit) late++;
   end
   for (int a = 0; a < REQUESTERS; a++) errors += agent(0, a).error_done;
   $display("[%0d] drain_fair: %0d reads ended with an error after the fall, the 16 old ones up to %0d cycles after it, %0d of them after Tdrain %0d",
-           tb_cfg::now, errors, last, late, tb_cfg::drain_bound);
+           tb_cfg::now, errors, last, late, limit);
   if (late != 0)
     tb_error($sformatf("drain_fair: %0d reads open at the fall ended after Tdrain, the last %0d cycles after it", late, last));
   if (errors <= REQUESTERS) tb_error("drain_fair: no new read ended with an error after the fall");
