@@ -441,17 +441,23 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
      - A replay-limit error is seen at the far end only through its own
        acknowledgement time-out. A far end with no unacknowledged flit has no
        rule that makes it time out, so its requests toward the failed link
-       could wait for good (found by reasoning, no test reaches it).
+       could wait for good (found by reasoning). A far end that receives
+       nothing at all, because the PHY loses every flit toward it whole while
+       ``phy_link_up`` stays high, awaits no replay either, and a read toward
+       it stayed open to the end of the run (found by a test at the ports).
      - major
      - A receiver that awaits a replay counts the replay requests it sends,
        and every good flit restarts the count. When the time-out expires
        after REPLAY_LIMIT + 1 requests, the link becomes fatal with
-       ERR_REPLAY_LIMIT, within (REPLAY_LIMIT + 2) x 128 + L + 16 cycles
-       (Sfax-SCB interface specification, Sequence numbers, acknowledgements
-       and replay). A far end that awaits no replay and has nothing
-       unacknowledged is still not covered, see the README.
+       ERR_REPLAY_LIMIT. A receive time-out covers the rest: with no good
+       flit for (REPLAY_LIMIT + 2) x 128 cycles while the link is up,
+       enabled and outside standby, sleep and their entry and exit, the link
+       becomes fatal with the same error, within (REPLAY_LIMIT + 2) x 128 +
+       L + 16 cycles of the far end's error (Sfax-SCB interface
+       specification, Sequence numbers, acknowledgements and replay).
      - ``link/replay_await_limit``, ``link/replay_await_limit_l3``,
-       ``link/replay_await_quiet``, ``sys/far_fatal``, ``quad/far_fatal``
+       ``link/replay_await_quiet``, ``link/far_silent*``,
+       ``link/far_link_fall*``, ``sys/far_fatal``, ``quad/far_fatal``
      - pass
    * - RR-25
      - Quad: the testbench fabric kept combined snoop answers and writeback

@@ -202,7 +202,7 @@ that arrives with ``phy_link_up`` high in the first cycle after a platform reset
 is received like any later one. After a bridge-only reset it is ignored, because
 the bridge comes up isolated.
 
-The platform must keep two rules, which the bridge does not check:
+The platform must keep three rules, which the bridge does not check:
 
 * A beat delivered while ``phy_link_up`` is high was sent by the far end after
   its own reset. A PHY that is not reset with the bridges discards the beats in
@@ -211,6 +211,11 @@ The platform must keep two rules, which the bridge does not check:
   after its own link-up arrives there, so no beat is lost at link-up and, in
   quad, the first beat received is beat 0. Raising ``phy_link_up`` at both ends
   in the same cycle meets this for any PHY latency.
+* ``phy_link_up`` rises at the two ends of a link within 128 cycles of each
+  other, and at the end of an exit ``phy_pm_ack`` reports PM_ACTIVE at the two
+  ends within 128 cycles of each other. The receive time-out counts from these
+  points, and its shortest value (256 cycles, at ``REPLAY_LIMIT`` = 0) leaves
+  room for this skew and a PHY latency of up to 24 cycles.
 
 APB, interrupt and retention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -660,8 +665,8 @@ request. A new request during a replay restarts the replay from its own
 number, and a replay under way may go on over flits that an ack frees
 meanwhile.
 
-A flit that is lost whole, with no sequenced flit behind it, leaves the receiver
-nothing to detect. The transmitter therefore keeps an ack time-out of 112 cycles
+A single flit that is lost whole, with no sequenced flit behind it, leaves the
+receiver nothing to detect. The transmitter therefore keeps an ack time-out of 112 cycles
 (``ACK_TIMEOUT``, twice the round trip of 2 x ``PHY_LATENCY_MAX`` + 8 cycles).
 It counts the cycles in which the link is enabled, no replay is being sent and
 the oldest unacknowledged flit keeps its number, and it starts again from zero
@@ -681,16 +686,28 @@ was lost are not counted. When a replay would make the count exceed
 ``REPLAY_LIMIT`` (default 8), the transmitter raises a fatal link error instead
 of sending it.
 
-The receiver has a limit of its own, because a peer that has gone fatal sends
-nothing and a receiver with nothing unacknowledged would otherwise ask forever.
-It counts the replay requests it sends while it awaits a replay and restarts
-the count at every flit with a good CRC. When the replay time-out expires after
-``REPLAY_LIMIT`` + 1 requests, the receiver raises a fatal link error
-(ERR_REPLAY_LIMIT) instead of asking again. A live peer sends a flit in every
-slot, so the rule needs (``REPLAY_LIMIT`` + 2) x 128 cycles without a single
-good flit, far more than bit errors at the testbenches' rate of 2000 ppm of
-flits can cause. No request is sent in standby or sleep, and none is awaited
-there.
+The receiver has two limits of its own, because a peer that has gone fatal
+sends nothing, and a receiver with nothing unacknowledged would otherwise ask
+forever or, if every flit is lost whole, wait forever. Both raise a fatal link
+error:
+
+* While it awaits a replay, the receiver counts the replay requests it sends
+  and restarts the count at every flit with a good CRC. When the replay
+  time-out expires after ``REPLAY_LIMIT`` + 1 requests, it raises the error
+  instead of asking again.
+* The receive time-out. When no flit with a good CRC has arrived for
+  (``REPLAY_LIMIT`` + 2) x 128 cycles (1,280 at the default), the receiver
+  raises the error. The count runs while the link is up, not fatal and not
+  isolated, and stays at zero from the cycle in which ``phy_pm_ack`` reports
+  the entry into standby or sleep to the cycle in which it reports the end of
+  the exit.
+
+The error is ERR_REPLAY_LIMIT, because ``phy_link_up`` has not fallen and
+both limits scale with ``REPLAY_LIMIT``. A live peer sends a flit in every
+slot, so either limit needs at least (``REPLAY_LIMIT`` + 1) x 128 cycles
+without a single good flit, far more than bit errors at the testbenches' rate
+of 2000 ppm of flits or a lost flit can cause. No request is sent in standby
+or sleep, and none is awaited there.
 
 Credit returns in a replayed flit are the original ones. The receiver counts a
 credit only when it accepts the flit in order, so no credit is lost or counted
@@ -1271,13 +1288,13 @@ A few cases fall outside these assumptions and have their own rule:
 * A request that is open at its bridge when the link to the line's home
   becomes fatal there completes, with the error of the section on the fatal
   link error, within ``Tdrain`` = (2 x 64 + 16) B + 8 cycles of the error.
-* The far end of a link that failed by the replay limit sees the error when
-  its own replays run out or when the replay that it awaits runs past the
-  receiver's limit, within ``Tdetect`` = 9 (112 + 64 F + 2L + 16) cycles for
-  ``REPLAY_LIMIT`` = 8, and its requests then drain within ``Tdrain``. An end
-  that awaits a replay and has nothing to resend meets the receiver's limit
-  within (``REPLAY_LIMIT`` + 2) x 128 + L + 16 cycles of the error, which is
-  below ``Tdetect``.
+* The far end of a link that failed with ``phy_link_up`` high sees the error
+  by its own replay limit or by one of the receiver's limits, within
+  ``Tdetect`` = 9 (112 + 64 F + 2L + 16) cycles for ``REPLAY_LIMIT`` = 8, and
+  its requests then drain within ``Tdrain``. The receive time-out alone meets
+  this, within (``REPLAY_LIMIT`` + 2) x 128 + L + 16 cycles of the error. If
+  the link is in standby or sleep at the error, both bounds run from the end
+  of the next exit.
 * A request open at a reset of its bridge is ended by the reset. Its
   requester's socket completes it as described in the section on isolation.
 * A request that was open while an agent held its answers, or the fabric its
@@ -1499,8 +1516,9 @@ own next reset.
 Fatal link error and drain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A replay that would exceed ``REPLAY_LIMIT``, an awaited replay that runs past
-the receiver's limit, or a fall of ``phy_link_up`` outside reset, sets
+A replay that would exceed ``REPLAY_LIMIT``, one of the receiver's limits
+(Sequence numbers, acknowledgements and replay), or a fall of ``phy_link_up``
+outside reset, sets
 ``STATUS.link_fatal`` for that link, logs the error and raises the interrupt.
 The link stops sending, and everything that waits on it is drained:
 
@@ -1567,7 +1585,7 @@ log was last cleared is captured with its source and line address.
      - no
    * - ERR_REPLAY_LIMIT
      - 4
-     - a flit would be resent more than ``REPLAY_LIMIT`` times, or a receiver's replay requests went unanswered past the limit
+     - a flit would be resent more than ``REPLAY_LIMIT`` times, or a receiver's replay requests went unanswered past the limit, or its receive time-out passed
      - fatal link error, drain
      - yes
    * - ERR_LINK_DOWN
@@ -1627,7 +1645,7 @@ STATUS                         21:16 link_pm               RO    0              
 CTRL                   0x014   0 pm_enable                 RW    1              allow standby and sleep, clearing it wakes every link in standby or sleep
 CTRL                           15:8 group_force_on         RW    0              keep tracker group ``g`` clocked in both trackers
 ROTATE_QUANTUM         0x020   15:0                        RW    1              allocations between pointer advances, 0 acts as 1
-REPLAY_LIMIT           0x024   7:0                         RW    8              resends of one flit, and unanswered replay requests, before a fatal link error
+REPLAY_LIMIT           0x024   7:0                         RW    8              resends of one flit, and unanswered replay requests, before a fatal link error, and the receive time-out
 BI_PACK_TIMEOUT        0x028   7:0                         RW    16             cycles a back-invalidation header may wait for packing
 FILTER_WAKE_DELAY      0x02C   7:0                         RW    8              cycles from retention exit of a way to its first write
 STANDBY_IDLE           0x030   15:0                        RW    64             idle cycles before standby, 0 disables

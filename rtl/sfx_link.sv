@@ -93,6 +93,7 @@ module sfx_link
   logic link_down;
   logic replay_limit_hit;
   logic rx_limit_hit;  // the receiver awaited a replay past the limit
+  logic rx_timeout;  // the receiver got no good flit for its time-out
   logic limit_hit;
   logic crc_error;
   logic tx_busy;
@@ -203,7 +204,7 @@ module sfx_link
   logic      [ERR_EVENTS-1:0] err_event;
   err_code_e                  err_code  [ERR_EVENTS];
 
-  assign limit_hit   = replay_limit_hit || rx_limit_hit;
+  assign limit_hit   = replay_limit_hit || rx_limit_hit || rx_timeout;
   assign err_event   = {crc_error, link_down && !fatal, limit_hit && !fatal};
   assign err_code[0] = ERR_REPLAY_LIMIT;
   assign err_code[1] = ERR_LINK_DOWN;
@@ -293,6 +294,7 @@ module sfx_link
       .seq_seen        (seq_seen),
       .crc_error       (crc_error),
       .replay_limit_hit(rx_limit_hit),
+      .receive_timeout (rx_timeout),
       .busy            (rx_busy)
   );
 

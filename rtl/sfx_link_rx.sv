@@ -34,6 +34,7 @@ module sfx_link_rx
 
     output logic crc_error,
     output logic replay_limit_hit,  // a replay awaited past the limit
+    output logic receive_timeout,   // no good flit for (replay_limit + 2) x 128 cycles
     output logic busy
 );
 
@@ -44,6 +45,9 @@ module sfx_link_rx
   localparam int REPLAY_TIMEOUT = 2 * REPLAY_DEPTH;
   localparam int TIMER_W = $clog2(REPLAY_TIMEOUT + 1);
   localparam int REQUEST_COUNT_W = 9;  // counts up to a limit of 255 plus one
+  localparam int SILENCE_W = 16;  // (255 + 2) x 128 cycles
+  localparam int SILENCE_SHIFT = $clog2(REPLAY_TIMEOUT);
+  localparam int SILENCE_LIMIT_W = SILENCE_W - SILENCE_SHIFT;
   localparam int REQ_CAPACITY = link_req_credits(SOCKETS);
   localparam int SNP_CAPACITY = link_snp_credits(SOCKETS);
   localparam int RSP_CAPACITY = LINK_RSP_CREDITS;
@@ -67,6 +71,8 @@ module sfx_link_rx
   logic [TIMER_W-1:0] replay_timer;
   logic replay_timeout;
   logic [REQUEST_COUNT_W-1:0] request_count;  // requests sent since the last good flit
+  logic [SILENCE_W-1:0] silence_count;  // cycles since the last good flit
+  logic [SILENCE_LIMIT_W-1:0] silence_limit;  // in replay time-outs
 
   logic accept_valid;
   flit_kind_e accept_kind;
@@ -187,6 +193,29 @@ module sfx_link_rx
 
   assign replay_limit_hit = replay_timeout && !in_good && !pm_low &&
       request_count > REQUEST_COUNT_W'(replay_limit);
+
+  // RECEIVE TIME-OUT
+  // A peer whose flits are all lost whole leaves no bad or out-of-order flit,
+  // so no replay is awaited and the limit above never starts. The count runs
+  // only while the peer must send in every slot, and stays at zero from the
+  // entry into standby or sleep to the end of the exit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      silence_limit <= '1;
+    end else begin
+      silence_limit <= SILENCE_LIMIT_W'(replay_limit) + SILENCE_LIMIT_W'(2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || pm_low || in_good) begin
+      silence_count <= '0;
+    end else if (silence_count != '1) begin
+      silence_count <= silence_count + SILENCE_W'(1);
+    end
+  end
+
+  assign receive_timeout = silence_count[SILENCE_W-1:SILENCE_SHIFT] >= silence_limit;
 
   assign ctl.ack = expected - SEQ_W'(1);
   assign ctl.replay_send = replay_send;

@@ -217,6 +217,7 @@ module sfx_link_pair_fv
       .seq_seen         (),
       .crc_error        (),
       .replay_limit_hit (),
+      .receive_timeout  (),
       .busy             ()
   );
 
@@ -286,6 +287,7 @@ module sfx_link_pair_fv
       .seq_seen         (),
       .crc_error        (),
       .replay_limit_hit (),
+      .receive_timeout  (),
       .busy             ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

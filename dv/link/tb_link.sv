@@ -512,6 +512,7 @@ module tb_link;
   longint pm_cycles[3];  // cycles by state that side 0's end sees acknowledged
   logic residency_on = 1'b0;
   logic after_entry = 1'b0;  // from an entry to the start of the next one
+  longint exit_end_cycle = -1;  // last cycle of the latest exit
 
   function automatic int entry_time(pm_state_e target);
     return target == PM_SLEEP ? SLEEP_ENTRY : STANDBY_ENTRY;
@@ -555,6 +556,7 @@ module tb_link;
         default: begin
           if (phy_timer <= 1) begin
             phy_state <= PHY_ACTIVE;
+            exit_end_cycle = cycle;
             if (debug) $display("%0d PHY active", cycle);
           end else begin
             phy_timer <= phy_timer - 1;
@@ -583,6 +585,8 @@ module tb_link;
   logic inject_on = 1'b0;
   int corrupt_all_from[SIDES] = '{-1, -1};  // corrupt every flit of a side from this cycle
   int corrupt_next[SIDES] = '{0, 0};  // corrupt this many of the next flits of a side
+  longint lose_all_from[SIDES] = '{-1, -1};  // lose every flit of a side whole from this cycle
+  int lost[SIDES];
   logic [SIDES-1:0] corrupt_in_entry = '0;  // corrupt the flits of a side during a PHY entry
   int injected[SIDES][CLASSES];
   int dropped[SIDES];
@@ -616,6 +620,10 @@ module tb_link;
       end
       if (rst_n && phy_tx_valid[s] && !lanes_on) begin
         fail($sformatf("side %0d: flit offered while the PHY is in standby or sleep", s));
+      end
+      if (valid && lose_all_from[s] >= 0 && cycle >= lose_all_from[s]) begin
+        valid = 1'b0;
+        lost[s]++;
       end
       if (valid && flit.trailer.kind == FLIT_LINK && pm_err_next[flit.trailer.kind_field[2:0]] > 0)
       begin
@@ -900,6 +908,8 @@ module tb_link;
   logic [SEQ_W-1:0] ref_acked[SIDES];  // last ack that reached this side
   int ack_wait_max[SIDES];  // longest wait from a first send to its ack at the PHY
   longint last_good_cycle[SIDES];  // a flit with a good CRC reached this side
+  int silence_run[SIDES];  // cycles without a good flit while the lanes carry flits
+  int silence_max[SIDES];
   longint wake_received_cycle[SIDES] = '{-1, -1};  // LCTL_PM_WAKE with a good CRC
 
   always @(posedge clk) begin
@@ -927,6 +937,13 @@ module tb_link;
             end
             ref_acked[s] = flit.trailer.ack;
           end
+        end
+        if (!link_up[s] || fatal[s] || fatal[1-s] || isolated[s] || !lanes_on ||
+            (phy_rx_valid[s] && flit.trailer.crc == flit_crc(flit))) begin
+          silence_run[s] = 0;
+        end else begin
+          silence_run[s]++;
+          silence_max[s] = silence_run[s] > silence_max[s] ? silence_run[s] : silence_max[s];
         end
         if (phy_rx_valid[s] && !fatal[s] && !isolated[s] && link_up[s]) begin
           if (flit.trailer.crc != flit_crc(flit)) begin
@@ -1108,6 +1125,8 @@ module tb_link;
     $display("replayed A %0d B %0d, injected A %p B %p, dropped A %0d B %0d, lines %0d %0d",
              replayed[0], replayed[1], injected[0], injected[1], dropped[0], dropped[1],
              lines_checked[0], lines_checked[1]);
+    $display("longest run without a good flit on a live link: A %0d B %0d cycles",
+             silence_max[0], silence_max[1]);
     $display("longest wait from a first send to its ack at the PHY: A %0d B %0d cycles",
              ack_wait_max[0], ack_wait_max[1]);
     // Without errors nothing is resent, so the ack time-out never fires early.
@@ -1615,6 +1634,94 @@ module tb_link;
     drain(max_cycles);
     final_checks();
     $display("replay requests for 0 from side 1: %0d", replay_requests_zero[1]);
+  endtask
+
+  // Every flit of side 0 toward side 1 is lost whole, while side 1's flits
+  // still reach side 0. Side 1 sees no bad or out-of-order flit and awaits
+  // nothing, so only its receive time-out can end the link. It must go fatal
+  // (REPLAY_LIMIT + 2) x 128 cycles after the later of its last good flit and
+  // the start of the silence it may not count (link-up, the end of an exit),
+  // and within Tdetect of side 0's error when that comes first. The loss
+  // starts in mid-traffic (mode 0), before link-up (1) or during sleep (2).
+  // In mode 3 nothing is lost, but phy_link_up falls at side 0 alone, which
+  // then goes fatal and sends nothing. Side 1 must then follow within
+  // (REPLAY_LIMIT + 2) x 128 + L + 16 cycles of side 0's error.
+  task automatic test_far_silent(int mode);
+    longint fatal_at[SIDES];
+    longint start;
+    longint origin;
+    int requests_before;
+    int timeout;
+    int detect;
+    timeout = (replay_limit_cfg + 2) * 128;
+    detect = 9 * (112 + 64 + 2 * latency + 16);
+    fatal_at = '{-1, -1};
+    if (mode == 1) lose_all_from[0] = 0;
+    reset_dut();
+    if (mode == 1) begin
+      wait (link_up[1]);
+      start = cycle;
+    end else begin
+      wait_cycles(300);
+      start_random(20);
+      drain(20000);
+      if (mode == 2) begin
+        wait_phy(PHY_LOW, PM_SLEEP, 5000, "sleep before the loss");
+        wait_cycles(20);
+      end
+      @(negedge clk);
+      start = cycle;
+      if (mode == 3) link_up[0] = 1'b0;
+      else lose_all_from[0] = cycle;
+    end
+    requests_before = replay_requests_sent[1];
+    to_generate[0][VC_DAT] = 4;
+    traffic_on = 1'b1;
+    while (fatal[1] == 1'b0 && cycle < start + 8 * timeout + 4 * detect) begin
+      @(posedge clk);
+      for (int s = 0; s < SIDES; s++) begin
+        if (fatal[s] && fatal_at[s] < 0) fatal_at[s] = cycle;
+      end
+    end
+    wait_cycles(5);
+    origin = last_good_cycle[1] > start ? last_good_cycle[1] : start;
+    if (mode == 2) origin = exit_end_cycle > origin ? exit_end_cycle : origin;
+    $display("fatal from the loss on: side 0 %s, side 1 %s cycles, side 1 silent from +%0d, %0d flits lost",
+             fatal_at[0] < 0 ? "never" : $sformatf("+%0d", fatal_at[0] - start),
+             fatal_at[1] < 0 ? "never" : $sformatf("+%0d", fatal_at[1] - start), origin - start,
+             lost[0]);
+    if (mode == 2 && exit_end_cycle < start) fail("the link did not leave sleep after the loss");
+    if (fatal_at[1] < 0) begin
+      fail("side 1 never went fatal");
+    end else begin
+      if (err_count[1][ERR_REPLAY_LIMIT] != 1 || err_count[1][ERR_LINK_DOWN] != 0) begin
+        fail("side 1 did not log exactly one ERR_REPLAY_LIMIT");
+      end
+      if (fatal_at[1] - origin < timeout || fatal_at[1] - origin > timeout + 8) begin
+        fail($sformatf("side 1 fatal %0d cycles into its silence, receive time-out %0d",
+                       fatal_at[1] - origin, timeout));
+      end
+      if (replay_limit_cfg == 8 && fatal_at[0] >= 0 && fatal_at[1] - fatal_at[0] > detect) begin
+        fail($sformatf("side 1 fatal %0d cycles after side 0, Tdetect %0d",
+                       fatal_at[1] - fatal_at[0], detect));
+      end
+    end
+    if (replay_requests_sent[1] != requests_before) begin
+      fail("side 1 asked for a replay, so the loss was not silent");
+    end
+    if (mode == 3) begin
+      if (err_count[0][ERR_LINK_DOWN] != 1) fail("side 0 logged no ERR_LINK_DOWN");
+      if (fatal_at[0] < 0 || fatal_at[1] - fatal_at[0] > timeout + latency + 16) begin
+        fail($sformatf("side 1 fatal %0d cycles after side 0, bound %0d", fatal_at[1] - fatal_at[0],
+                       timeout + latency + 16));
+      end
+    end else if (lost[0] == 0) begin
+      fail("no flit of side 0 was lost");
+    end
+    for (int i = 0; i < 300 && fatal_at[1] >= 0; i++) begin
+      @(posedge clk);
+      if (phy_tx_valid[1]) fail("side 1 sent a flit after the fatal error");
+    end
   endtask
 
   task automatic test_link_down();
@@ -2987,6 +3094,10 @@ module tb_link;
       "replay_await_limit", "replay_await_limit_l3": test_replay_await_limit();
       "replay_await_quiet": test_replay_await_quiet();
       "replay_request_zero": test_replay_request_zero();
+      "far_silent", "far_silent_l1", "far_silent_l24", "far_silent_l3": test_far_silent(0);
+      "far_silent_link_up": test_far_silent(1);
+      "far_silent_sleep": test_far_silent(2);
+      "far_link_fall", "far_link_fall_l24": test_far_silent(3);
       "pm_drop_after_entry": test_pm_drop_after_entry();
       "pm_link_fall_entry": test_pm_link_fall_entry();
       "pm_withdraw_confirm", "pm_withdraw_confirm_l5": test_pm_withdraw_confirm();
