@@ -293,6 +293,11 @@ Not proven
   specification, section Sequence numbers, acknowledgements and replay). It is
   not proven, for the same reason as progress. The link testbench runs it
   (``link/drop_last``, ``link/drop_last_l24``, ``link/drop_last_pm``).
+* The receiver's two limits, on unanswered replay requests and the receive
+  time-out, are not proven and have no assertion in the link pair checker.
+  Each needs at least 256 cycles without a good flit, far beyond the
+  reachable depth. The link testbench runs them (``link/replay_await_*``,
+  ``link/far_silent*``, ``link/far_link_fall*``).
 * The outbound tracker is proven at 4 entries only. At the shipped 64 entries
   the solver reached step 7 of a bounded run in five minutes. Its wake-list
   proof covers two waiters. The checker's concurrent forms run at 64 entries
