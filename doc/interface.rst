@@ -213,9 +213,10 @@ The platform must keep three rules, which the bridge does not check:
   in the same cycle meets this for any PHY latency.
 * ``phy_link_up`` rises at the two ends of a link within 128 cycles of each
   other, and at the end of an exit ``phy_pm_ack`` reports PM_ACTIVE at the two
-  ends within 128 cycles of each other. The receive time-out counts from these
-  points, and its shortest value (256 cycles, at ``REPLAY_LIMIT`` = 0) leaves
-  room for this skew and a PHY latency of up to 24 cycles.
+  ends within 128 cycles of each other. The receive time-out (Sequence
+  numbers, acknowledgements and replay) counts from these points, and its
+  shortest value (256 cycles, at ``REPLAY_LIMIT`` = 0) leaves room for this
+  skew and a PHY latency of up to 24 cycles.
 
 APB, interrupt and retention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1288,13 +1289,13 @@ A few cases fall outside these assumptions and have their own rule:
 * A request that is open at its bridge when the link to the line's home
   becomes fatal there completes, with the error of the section on the fatal
   link error, within ``Tdrain`` = (2 x 64 + 16) B + 8 cycles of the error.
-* The far end of a link that failed with ``phy_link_up`` high sees the error
-  by its own replay limit or by one of the receiver's limits, within
-  ``Tdetect`` = 9 (112 + 64 F + 2L + 16) cycles for ``REPLAY_LIMIT`` = 8, and
-  its requests then drain within ``Tdrain``. The receive time-out alone meets
-  this, within (``REPLAY_LIMIT`` + 2) x 128 + L + 16 cycles of the error. If
-  the link is in standby or sleep at the error, both bounds run from the end
-  of the next exit.
+* When a link fails at one end while ``phy_link_up`` stays high at the other,
+  the other end sees the error by its own replay limit or by one of the
+  receiver's limits, within ``Tdetect`` = 9 (112 + 64 F + 2L + 16) cycles for
+  ``REPLAY_LIMIT`` = 8, and its requests then drain within ``Tdrain``. The
+  receive time-out alone meets this, within (``REPLAY_LIMIT`` + 2) x 128 + L +
+  16 cycles of the error. If the link is in standby or sleep at the error, both
+  bounds run from the end of the next exit.
 * A request open at a reset of its bridge is ended by the reset. Its
   requester's socket completes it as described in the section on isolation.
 * A request that was open while an agent held its answers, or the fabric its
