@@ -308,6 +308,7 @@ module sfx_bridge
   logic [MAX_SOCKETS-1:0] req_credit_return;  // inbound entry freed, by source socket
   logic [MAX_SOCKETS-1:0] snp_credit_return;  // remote snoop entry freed, by source socket
   logic [MAX_SOCKETS-1:0] ack_wait;  // CompAck table waits, by requester socket
+  logic [MAX_SOCKETS-1:0] ot_home_busy;  // outbound entries open, by home socket
 
   logic [GROUPS-1:0] ot_group_req;
   logic [GROUPS-1:0] ot_group_clk;
@@ -502,6 +503,7 @@ module sfx_bridge
       .link_rsp_in(ls_ot_rsp.dst),
       .link_dat_in(ls_ot_dat.dst),
       .search     (ot_search.responder),
+      .home_busy  (ot_home_busy),
       .err        (err_ot)
   );
 
@@ -752,6 +754,7 @@ module sfx_bridge
       .req_credit_return(req_credit_return),
       .snp_credit_return(snp_credit_return),
       .ack_wait         (ack_wait),
+      .home_busy        (ot_home_busy),
       .link_hold        (pm_link_hold),
       .link_wake        (pm_link_wake),
       .sleep_cycles     (pm_sleep_cycles),

@@ -25,6 +25,7 @@ module sfx_out_tracker
     sfx_stream_if.dst link_rsp_in,
     sfx_stream_if.dst link_dat_in,
     sfx_search_if.responder search,
+    output logic [MAX_SOCKETS-1:0] home_busy,  // an entry is open toward the socket
     output err_event_t err[ERR_EVENTS]
 );
 
@@ -225,6 +226,31 @@ module sfx_out_tracker
   end
 
   assign usable = MAX_LINKS'(link_usable);
+
+  // OPEN ENTRIES BY HOME
+  // The power manager holds a link while this is set for the socket behind
+  // it. A read whose data has come owes its CompAck to the home after its
+  // credits are back, so the link's own credit check does not cover it.
+  logic [MAX_SOCKETS-1:0] home_busy_next;
+
+  always_comb begin
+    for (int s = 0; s < MAX_SOCKETS; s++) begin
+      home_busy_next[s] = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (!entry_free[e] && info_q[e].home == socket_t'(s)) begin
+          home_busy_next[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      home_busy <= '0;
+    end else begin
+      home_busy <= home_busy_next;
+    end
+  end
 
   // REACHABLE SOCKETS
   // Entries see a lost link or isolation one cycle late, to keep the link

@@ -38,6 +38,9 @@ module sfx_power_mgr
     input logic    [MAX_SOCKETS-1:0] snp_credit_return = '0,
     input logic    [MAX_SOCKETS-1:0] ack_wait = '0,           // CompAck awaited from a socket
 
+    // OUTBOUND ENTRIES BY HOME
+    input logic [MAX_SOCKETS-1:0] home_busy = '0,
+
     output logic [LINKS-1:0] link_hold,  // entries wait on the link
     output logic [LINKS-1:0] link_wake,  // work for the link is on its way
 
@@ -130,13 +133,13 @@ module sfx_power_mgr
     end
   end
 
-  // The outbound tracker's and the export snoop engine's waits on a link
-  // hold its credits, which the link checks itself. The inbound tracker's
-  // waits are the peer's requests and snoops whose credits it has not yet
-  // returned, counted here by link, and the CompAck table's waits for a
-  // requester's CompAck after that credit has gone back. An entry that only
-  // waits raises no group clock request, so both are kept in the one-link
-  // build as well.
+  // A link is held while the inbound tracker keeps a peer's request or
+  // snoop whose credit it has not yet returned (counted here by link), while
+  // the CompAck table waits for a requester's CompAck, and while an outbound
+  // entry is open toward the socket behind the link. Credits do not cover
+  // the last two, because they wait after the credits have gone back. An
+  // entry that only waits raises no group clock request, so all of them are
+  // kept in the one-link build as well.
   localparam int HELD_W = 8;
 
   logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
@@ -145,6 +148,7 @@ module sfx_power_mgr
   logic [LINKS-1:0] held_drop_req;
   logic [LINKS-1:0] held_drop_snp;
   logic [LINKS-1:0] ack_wait_link;
+  logic [LINKS-1:0] home_busy_link;
   logic entries_active;
 
   always_comb begin
@@ -154,11 +158,13 @@ module sfx_power_mgr
       held_drop_req[l] = 1'b0;
       held_drop_snp[l] = 1'b0;
       ack_wait_link[l] = 1'b0;
+      home_busy_link[l] = 1'b0;
       for (int s = 0; s < SOCKETS; s++) begin
         if (socket_t'(s) != cfg.socket_id && link_of(cfg.socket_id, socket_t'(s)) == l) begin
           held_drop_req[l] = req_credit_return[s];
           held_drop_snp[l] = snp_credit_return[s];
           ack_wait_link[l] = ack_wait[s];
+          home_busy_link[l] = home_busy[s];
         end
       end
     end
@@ -182,7 +188,7 @@ module sfx_power_mgr
         held[l] <= held[l] + HELD_W'(held_gain_req[l]) + HELD_W'(held_gain_snp[l]) -
             HELD_W'(held_drop_req[l]) - HELD_W'(held_drop_snp[l]);
         link_hold[l] <= held[l] != '0 || held_gain_req[l] || held_gain_snp[l] ||
-            ack_wait_link[l] || entries_active;
+            ack_wait_link[l] || home_busy_link[l] || entries_active;
       end
     end
   end

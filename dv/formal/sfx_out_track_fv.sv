@@ -227,6 +227,7 @@ module sfx_out_track_fv
       .link_rsp_in(link_rsp_in.dst),
       .link_dat_in(link_dat_in.dst),
       .search     (search.responder),
+      .home_busy  (),
       .err        ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

@@ -93,6 +93,7 @@ module tb_out_tracker;
   logic [GROUPS-1:0] group_req;
   logic [GROUPS-1:0] group_clk;
   logic [GROUPS-1:0] group_force;
+  logic [MAX_SOCKETS-1:0] ot_home_busy;  // open entries by home socket
   err_event_t err_fp[2];  // request decode, dropped data beat
   err_event_t err_ot[5];  // one per error condition of the tracker
 
@@ -302,6 +303,7 @@ module tb_out_tracker;
       .link_rsp_in(ls_ot_rsp.dst),
       .link_dat_in(ls_ot_dat.dst),
       .search     (ot_search.responder),
+      .home_busy  (ot_home_busy),
       .err        (err_ot)
   );
 

@@ -14,6 +14,7 @@ module sfx_out_tracker_unit
     output logic                   [GROUPS-1:0] group_req,
            sfx_req_arb_if.arbiter               arb,
            sfx_search_if.responder              search,
+    output logic                   [MAX_SOCKETS-1:0] home_busy,
     output err_event_t                          err        [ERR_EVENTS],
 
     input  logic      fab_rsp_in_valid,
@@ -167,6 +168,7 @@ module sfx_out_tracker_unit
       .link_rsp_in(link_rsp_in.dst),
       .link_dat_in(link_dat_in.dst),
       .search     (search),
+      .home_busy  (home_busy),
       .err        (err)
   );
 
