@@ -60,7 +60,9 @@ module sfx_phy_beat
   // the middle of the run could leave every later flit one beat off. The peer
   // stops at the same entry, so that gap comes before the first beat after the
   // exit. The acknowledgement counts only once the request has settled, as in
-  // the link. The receiver registers its input, so the flit is assembled here
+  // the link. A beat 1 can arrive in the cycle of the acknowledgement with its
+  // beat 0 taken in the cycle before, so the output is gated with the hold as
+  // well. The receiver registers its input, so the flit is assembled here
   // without a register of its own.
   logic rx_second;  // the next valid beat is beat 1
   logic rx_drain;  // beats from before the entry are still arriving
@@ -102,7 +104,7 @@ module sfx_phy_beat
     end
   end
 
-  assign rx_valid = phy_link_up && phy_rx_valid && rx_second;
+  assign rx_valid = phy_link_up && phy_rx_valid && rx_second && !rx_hold;
   assign rx_flit  = flit_t'({phy_rx_data, rx_lower});
 
 endmodule

@@ -15,6 +15,7 @@ module tb_phy_beat;
   int bounce = 0;
   int power = 0;
   int early_wake = 0;
+  int ack_on = -1;  // beat arriving with the acknowledgement: 0, 1, or 2 for none
   int flits = 5000;
   int errors = 0;
   bit lossy = 1'b0;  // flits on their way may be dropped
@@ -75,13 +76,16 @@ module tb_phy_beat;
   // A delay line in beats. It empties while the link is down, as a retrained
   // PHY would.
   logic valid_line[MAX_LATENCY];
+  logic first_line[MAX_LATENCY];  // the beat is a beat 0
   logic [LANES-1:0] data_line[MAX_LATENCY];
 
   always @(posedge clk) begin
     valid_line[0] <= phy_tx_valid && link_up && !drop_next;
+    first_line[0] <= tx_valid;
     data_line[0]  <= phy_tx_data;
     for (int i = 1; i < MAX_LATENCY; i++) begin
       valid_line[i] <= valid_line[i-1] && link_up;
+      first_line[i] <= first_line[i-1];
       data_line[i]  <= data_line[i-1];
     end
   end
@@ -125,6 +129,24 @@ module tb_phy_beat;
     end
   end
 
+  // DROP WINDOW
+  // From a settled acknowledgement of standby or sleep up to the first cycle
+  // without a valid beat, no beat may complete a flit.
+  pm_state_e pm_req_q = PM_ACTIVE;
+  bit dropping = 1'b0;
+  bit drop_window;
+
+  assign drop_window = (pm_req != PM_ACTIVE && pm_req == pm_req_q && pm_ack) || dropping;
+
+  always @(posedge clk) begin
+    pm_req_q <= pm_req;
+    dropping <= link_up && phy_rx_valid && drop_window;
+    if (rst_n && rx_valid && drop_window) begin
+      $error("flit completed from a beat that arrived in the drop window");
+      errors++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && rx_valid) begin
       if (expected.size() == 0) begin
@@ -149,8 +171,10 @@ module tb_phy_beat;
     void'($value$plusargs("bounce=%d", bounce));
     void'($value$plusargs("power=%d", power));
     void'($value$plusargs("early_wake=%d", early_wake));
+    void'($value$plusargs("ack_on=%d", ack_on));
     if (!$value$plusargs("test=%s", test)) test = "unnamed";
     if (latency < 1 || latency > MAX_LATENCY) $fatal(1, "latency must be 1 to %0d", MAX_LATENCY);
+    if (ack_on >= 0 && latency < 2) $fatal(1, "ack_on needs a latency of 2 or more");
     void'($urandom(seed));
     for (int i = 0; i < MAX_LATENCY; i++) valid_line[i] = 1'b0;
     tx_valid = 1'b0;
@@ -215,6 +239,33 @@ module tb_phy_beat;
       lossy = 1'b0;
       repeat (30) @(posedge clk);
       pm_ack <= 1'b1;
+      quiet = 1'b0;
+    end
+
+    if (ack_on >= 0) begin
+      // The standby request waits for its acknowledgement while flits keep
+      // arriving. The acknowledgement comes with a beat 1, a beat 0 or no
+      // beat, as chosen, and everything on the way is dropped from there.
+      repeat (600 + $urandom_range(0, 1)) @(posedge clk);
+      pm_req <= PM_STANDBY;
+      pm_ack <= 1'b0;
+      repeat (4 + $urandom_range(0, 3)) @(posedge clk);
+      forever begin
+        @(negedge clk);
+        if (ack_on == 2 && !valid_line[latency-2]) break;
+        if (ack_on != 2 && valid_line[latency-2] && first_line[latency-2] == (ack_on == 0)) break;
+      end
+      @(posedge clk);
+      pm_ack <= 1'b1;
+      quiet  = 1'b1;
+      lossy  = 1'b1;
+      repeat (latency + 4) @(posedge clk);
+      pm_req <= PM_ACTIVE;
+      pm_ack <= 1'b0;
+      repeat (3) @(posedge clk);
+      pm_ack <= 1'b1;
+      expected.delete();
+      lossy = 1'b0;
       quiet = 1'b0;
     end
 

@@ -32,7 +32,8 @@ module sfx_phy_beat_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !phy_rx_valid |=> !rx_second);
 
   // Beats from before an entry that arrive from its acknowledgement up to the
-  // first cycle without a beat never make a flit.
+  // first cycle without a beat never make a flit, including a beat 1 in the
+  // cycle of the acknowledgement.
   logic draining;
 
   always_ff @(posedge clk) begin
@@ -44,6 +45,6 @@ module sfx_phy_beat_chk (
   end
 
   a_rx_drain_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) draining |-> !rx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) phy_low || draining |-> !rx_valid);
 
 endmodule
