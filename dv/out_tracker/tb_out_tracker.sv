@@ -34,6 +34,7 @@ module tb_out_tracker;
   int backpressure = 20;
   int lat_min = 20;
   int lat_max = 80;
+  int ack_delay = 10;  // longest wait of an agent before its CompAck
   int max_outstanding = 4;
   int max_cycles = 400000;
   int p_stray = 0;  // messages that match no entry
@@ -975,7 +976,7 @@ module tb_out_tracker;
       x.entry = int'(dat.home_tag[5:0]);
       if (x.delivered_error) poisoned++;
       if (hold_compack[x.requester]) held_compacks.push_back(x);
-      else send_compack(x, cycle + rand_range(1, 10));
+      else send_compack(x, cycle + rand_range(1, ack_delay));
     end
   endtask
 
@@ -1456,6 +1457,70 @@ module tb_out_tracker;
       if (all_txns[i].op == FREQ_WB && all_txns[i].active) end_txn(all_txns[i]);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // OPEN ENTRIES BY HOME
+  // ---------------------------------------------------------------------------
+  // The model knows an entry is open while its home has a read to answer and
+  // while the agent holds the CompAck of delivered data. The forwarded
+  // CompAck can wait in the send register after its entry has retired, so
+  // the home's wait for it is not counted. The flag may trail a window by
+  // its own register, so a window counts from its third cycle. A model with
+  // nothing open or on its way for 200 cycles allows no flag, since every
+  // entry retires within 64 cycles of its last event.
+  int busy_must_run = 0;
+  int busy_idle_run = 0;
+  int busy_checked = 0;  // cycles in which the flag had to be set
+  int busy_ack_checked = 0;  // of those, with a CompAck held by an agent
+
+  function automatic bit model_busy(output bit ack_held);
+    bit busy;
+    busy = 1'b0;
+    ack_held = 1'b0;
+    foreach (all_txns[i]) begin
+      txn_c x;
+      x = all_txns[i];
+      if (x.port_error || x.op == FREQ_WB || dead) continue;
+      if (x.link_issued && !x.home_replied) busy = 1'b1;
+      if (x.beats_seen == 2'b11 && !x.compack_sent && !x.delivered_error) begin
+        busy = 1'b1;
+        ack_held = 1'b1;
+      end
+    end
+    return busy;
+  endfunction
+
+  function automatic bit model_idle();
+    if (outstanding.size() > 0 || pending_forward.size() > 0 || held_takes.size() > 0 ||
+        by_snoop_tag.size() > 0 || link_rsp_queue.size() > 0 || link_dat_queue.size() > 0 ||
+        fab_rsp_queue.size() > 0 || fab_dat_queue.size() > 0) begin
+      return 1'b0;
+    end
+    foreach (all_txns[i]) if (!all_txns[i].port_error && !all_txns[i].ended) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    bit ack_held;
+    if (!rst_n) begin
+      busy_must_run <= 0;
+      busy_idle_run <= 0;
+    end else begin
+      busy_must_run <= model_busy(ack_held) ? busy_must_run + 1 : 0;
+      busy_idle_run <= model_idle() ? busy_idle_run + 1 : 0;
+      if (busy_must_run >= 2) begin
+        busy_checked++;
+        if (ack_held) busy_ack_checked++;
+        if (!ot_home_busy[home_socket]) fail("entry open toward the home, no home busy flag");
+      end
+      if (busy_idle_run >= 200 && ot_home_busy != '0) fail("home busy flag with no entry open");
+      for (int s = 0; s < MAX_SOCKETS; s++) begin
+        if (socket_t'(s) != home_socket && ot_home_busy[s]) begin
+          fail($sformatf("home busy flag for socket %0d, which homes no line", s));
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // CROSSING-SNOOP DRIVER
@@ -2003,6 +2068,7 @@ module tb_out_tracker;
     void'($value$plusargs("bp=%d", backpressure));
     void'($value$plusargs("lat_min=%d", lat_min));
     void'($value$plusargs("lat_max=%d", lat_max));
+    void'($value$plusargs("ack_delay=%d", ack_delay));
     void'($value$plusargs("outstanding=%d", max_outstanding));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("fatal_cycle=%d", fatal_cycle));
@@ -2264,6 +2330,10 @@ module tb_out_tracker;
       if (holds == 0 || releases == 0 || drops == 0) fail("hold, release or drop not reached");
     end
     if (pending_forward.size() != 0) fail("CompAck not forwarded to the home");
+    if (ot_home_busy != '0) fail("home busy flag set at the end");
+    $display("STATS home busy checked in %0d cycles, %0d with a CompAck held", busy_checked,
+             busy_ack_checked);
+    if (ack_delay > 10 && busy_ack_checked == 0) fail("no CompAck held long enough to check");
     if (units_mode) unit_final_checks();
     if (p_stray > 0) $display("STATS strays=%0d logged=%0d", strays_sent, stray_events);
     if (p_stray > 0 && strays_sent == 0) fail("no stray message sent");
