@@ -309,6 +309,7 @@ module sfx_bridge
   logic [MAX_SOCKETS-1:0] snp_credit_return;  // remote snoop entry freed, by source socket
   logic [MAX_SOCKETS-1:0] ack_wait;  // CompAck table waits, by requester socket
   logic [MAX_SOCKETS-1:0] ot_home_busy;  // outbound entries open, by home socket
+  logic [MAX_SOCKETS-1:0] xs_answer_owed;  // snoop answers owed, by holder socket
 
   logic [GROUPS-1:0] ot_group_req;
   logic [GROUPS-1:0] ot_group_clk;
@@ -571,6 +572,7 @@ module sfx_bridge
       .search         (xs_search.responder),
       .self_snoop_done(xs_it_done.src),
       .self_snoop_data(it_xs_data.dst),
+      .answer_owed    (xs_answer_owed),
       .err            (err_xs)
   );
 
@@ -755,6 +757,7 @@ module sfx_bridge
       .snp_credit_return(snp_credit_return),
       .ack_wait         (ack_wait),
       .home_busy        (ot_home_busy),
+      .answer_owed      (xs_answer_owed),
       .link_hold        (pm_link_hold),
       .link_wake        (pm_link_wake),
       .sleep_cycles     (pm_sleep_cycles),

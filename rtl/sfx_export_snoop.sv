@@ -27,6 +27,7 @@ module sfx_export_snoop
     sfx_search_if.responder search,
     sfx_stream_if.src self_snoop_done,
     sfx_stream_if.dst self_snoop_data,
+    output logic [MAX_SOCKETS-1:0] answer_owed,  // a snoop or eviction waits on the socket
     output err_event_t err[ERR_EVENTS]
 );
 
@@ -141,8 +142,8 @@ module sfx_export_snoop
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [EVICTION_ENTRIES-1:0] evict_snooping;
-  presence_t                         evict_owed                      [EVICTION_ENTRIES];
   /* verilator lint_on UNUSEDSIGNAL */
+  presence_t                         evict_owed                      [EVICTION_ENTRIES];
   logic                              take_valid;
   logic       [   EVICT_INDEX_W-1:0] take_index;
   logic                              lend_done_valid;
@@ -542,6 +543,41 @@ module sfx_export_snoop
       .evict_release_valid (evict_release_valid),
       .evict_release_index (evict_release_index)
   );
+
+  // ---------------------------------------------------------------------------
+  // ANSWERS OWED BY SOCKET
+  // ---------------------------------------------------------------------------
+  // The power manager holds the link to a holder while one of its answers is
+  // owed. The holder returns the snoop's credit when its entry frees, and the
+  // return can cross the link ahead of an answer still queued for an RSP or
+  // DAT credit, so the link's own credit check does not cover the wait.
+  presence_t owed_any;
+  logic [MAX_SOCKETS-1:0] answer_owed_next;
+
+  always_comb begin
+    owed_any = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      owed_any = owed_any | ctx_q[c].owed;
+    end
+    for (int v = 0; v < EVICTION_ENTRIES; v++) begin
+      owed_any = owed_any | evict_owed[v];
+    end
+  end
+
+  always_comb begin
+    answer_owed_next = '0;
+    for (int j = 0; j < LINKS; j++) begin
+      answer_owed_next[holder_socket(SOCKET_W'(j), cfg.socket_id)] = owed_any[j];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_owed <= '0;
+    end else begin
+      answer_owed <= answer_owed_next;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ERRORS

@@ -38,8 +38,9 @@ module sfx_power_mgr
     input logic    [MAX_SOCKETS-1:0] snp_credit_return = '0,
     input logic    [MAX_SOCKETS-1:0] ack_wait = '0,           // CompAck awaited from a socket
 
-    // OUTBOUND ENTRIES BY HOME
-    input logic [MAX_SOCKETS-1:0] home_busy = '0,
+    // OUTBOUND AND EXPORT SNOOP WAITS
+    input logic [MAX_SOCKETS-1:0] home_busy = '0,    // outbound entry open toward a home
+    input logic [MAX_SOCKETS-1:0] answer_owed = '0,  // snoop answer owed by a holder
 
     output logic [LINKS-1:0] link_hold,  // entries wait on the link
     output logic [LINKS-1:0] link_wake,  // work for the link is on its way
@@ -135,11 +136,12 @@ module sfx_power_mgr
 
   // A link is held while the inbound tracker keeps a peer's request or
   // snoop whose credit it has not yet returned (counted here by link), while
-  // the CompAck table waits for a requester's CompAck, and while an outbound
-  // entry is open toward the socket behind the link. Credits do not cover
-  // the last two, because they wait after the credits have gone back. An
-  // entry that only waits raises no group clock request, so all of them are
-  // kept in the one-link build as well.
+  // the CompAck table waits for a requester's CompAck, while an outbound
+  // entry is open toward the socket behind the link and while a snoop or
+  // eviction entry waits for an answer from that socket. Credits do not
+  // cover the last three, because they can wait after the credits have gone
+  // back. An entry that only waits raises no group clock request, so all of
+  // them are kept in the one-link build as well.
   localparam int HELD_W = 8;
 
   logic [HELD_W-1:0] held[LINKS];  // peer's REQ and SNP messages not yet returned
@@ -149,6 +151,7 @@ module sfx_power_mgr
   logic [LINKS-1:0] held_drop_snp;
   logic [LINKS-1:0] ack_wait_link;
   logic [LINKS-1:0] home_busy_link;
+  logic [LINKS-1:0] answer_owed_link;
   logic entries_active;
 
   always_comb begin
@@ -159,12 +162,14 @@ module sfx_power_mgr
       held_drop_snp[l] = 1'b0;
       ack_wait_link[l] = 1'b0;
       home_busy_link[l] = 1'b0;
+      answer_owed_link[l] = 1'b0;
       for (int s = 0; s < SOCKETS; s++) begin
         if (socket_t'(s) != cfg.socket_id && link_of(cfg.socket_id, socket_t'(s)) == l) begin
           held_drop_req[l] = req_credit_return[s];
           held_drop_snp[l] = snp_credit_return[s];
           ack_wait_link[l] = ack_wait[s];
           home_busy_link[l] = home_busy[s];
+          answer_owed_link[l] = answer_owed[s];
         end
       end
     end
@@ -188,7 +193,7 @@ module sfx_power_mgr
         held[l] <= held[l] + HELD_W'(held_gain_req[l]) + HELD_W'(held_gain_snp[l]) -
             HELD_W'(held_drop_req[l]) - HELD_W'(held_drop_snp[l]);
         link_hold[l] <= held[l] != '0 || held_gain_req[l] || held_gain_snp[l] ||
-            ack_wait_link[l] || home_busy_link[l] || entries_active;
+            ack_wait_link[l] || home_busy_link[l] || answer_owed_link[l] || entries_active;
       end
     end
   end

@@ -79,6 +79,7 @@ module tb_inbound;
   logic [MAX_SOCKETS-1:0] snp_credit_return;
   err_event_t err_it[6];  // one per error condition of each unit
   err_event_t err_xs[5];
+  logic [MAX_SOCKETS-1:0] xs_answer_owed;  // snoop answers owed, by holder socket
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_gate
     sfx_clock_gate u_gate (
@@ -141,6 +142,7 @@ module tb_inbound;
       .search         (xs_search.responder),
       .self_snoop_done(xs_it_done.src),
       .self_snoop_data(it_xs_data.dst),
+      .answer_owed    (xs_answer_owed),
       .err            (err_xs)
   );
 
@@ -813,6 +815,29 @@ module tb_inbound;
       if (it_ls_dat.valid && it_ls_dat.ready) it_link_flits++;
       if (it_ls_rsp.valid && it_ls_rsp.ready) r_take_rsp(it_ls_rsp.data);
       if (it_ls_dat.valid && it_ls_dat.ready) r_take_dat(it_ls_dat.data);
+    end
+  end
+
+  // ANSWERS OWED BY THE REMOTE
+  // While the remote model holds a snoop it has not answered, the export
+  // engine must flag an answer owed by the remote socket. The flag may trail
+  // the snoop by its own register, so a hold counts from its third cycle.
+  int owed_run = 0;
+  int owed_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_run <= 0;
+    end else begin
+      owed_run <= (r_snoop_q.size() > 0 && link_usable[0] && !cfg.isolated) ? owed_run + 1 : 0;
+      if (owed_run >= 2) begin
+        owed_checked++;
+        if (!xs_answer_owed[REMOTE]) fail("remote holds a snoop, no answer owed flag");
+      end
+      for (int s = 0; s < MAX_SOCKETS; s++) begin
+        if (socket_t'(s) != REMOTE && xs_answer_owed[s])
+          fail($sformatf("answer owed flag for socket %0d, which holds nothing", s));
+      end
     end
   end
 
@@ -1568,6 +1593,10 @@ module tb_inbound;
     if (snp_credits != link_snp_credits(SOCKETS))
       fail($sformatf("SNP credits %0d of %0d returned", snp_credits, link_snp_credits(SOCKETS)));
     foreach (ot_held[a]) fail($sformatf("held writeback data of line %h never released", a));
+    if (xs_answer_owed != '0) fail("answer owed flag set at the end");
+    $display("STATS answer owed checked in %0d cycles", owed_checked);
+    if (r_snoop_delay > 4 && owed_checked == 0)
+      fail("no snoop held long enough to check the answer owed flag");
 `ifdef SFX_TB_RTL_FILTER
     // the pins of the RTL filter are checked by its own bound checker
 `else
@@ -2524,6 +2553,7 @@ module tb_inbound;
     if (!$value$plusargs("test=%s", test_name)) test_name = "read_miss";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("backpressure=%d", backpressure));
+    void'($value$plusargs("snoop_delay=%d", r_snoop_delay));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     for (int e = 0; e < 64; e++) rctx[e].kind = R_FREE;

@@ -15,6 +15,7 @@ module sfx_export_snoop_unit
     input  logic                                    filter_ready,
            sfx_filter_if.client                     filter,
            sfx_search_if.responder                  search,
+    output logic                   [MAX_SOCKETS-1:0] answer_owed,
     output err_event_t             [ERR_EVENTS-1:0] err,
 
     input logic fab_snp_in_valid,
@@ -170,6 +171,7 @@ module sfx_export_snoop_unit
       .self_snoop_data(self_snoop_data.dst),
       .filter(filter),
       .search(search),
+      .answer_owed(answer_owed),
       .err(err_events)
   );
 
