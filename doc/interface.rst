@@ -184,7 +184,8 @@ cycle, also between the two beats of a flit, and the PHY drops the lone beat 0.
 Beats sent before the entry can still arrive after ``phy_pm_ack`` has reported
 it, also at an end that has already returned ``phy_pm_req`` to PM_ACTIVE for an
 exit. The receiver drops every beat from that acknowledgement up to the first
-cycle without a valid beat. Both transmitters stop at the entry and start again
+cycle without a valid beat, also a beat 1 that arrives in the cycle of the
+acknowledgement after its beat 0 came in the cycle before. Both transmitters stop at the entry and start again
 only after the exit, so that cycle comes before the first beat after the exit,
 which is again beat 0. The dropped beats carry only idle and link flits, because
 no sequenced flit is sent while an entry is committed.
@@ -1307,6 +1308,16 @@ hold:
   it;
 * all credits of the link are back in both directions;
 * the replay buffer is empty and no replay is being sent.
+
+An entry waits on a link until it has nothing left to exchange over it, which
+can outlast its credits. For the link to socket ``s`` these are:
+
+* an outbound tracker entry with its home on ``s``, from allocation to
+  retirement, also while it only expects the requester's CompAck;
+* a snoop or eviction entry that owes an answer from ``s``, because the holder
+  can return the SNP credit before its answer arrives;
+* an inbound tracker entry that holds a request or snoop from ``s``, and a
+  CompAck table entry that expects a CompAck from ``s``.
 
 A threshold of zero disables its state. If ``SLEEP_IDLE`` is not above
 ``STANDBY_IDLE`` the link goes to sleep directly. A link in standby that
