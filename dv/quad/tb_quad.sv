@@ -134,6 +134,7 @@ module tb_quad;
   logic pair_wake[PAIRS][2];
   int beat_trace = 0;  // prints every beat sent and received until it counts down to zero
   int phy_drop_low = 0;
+  bit phy_silent[SOCKETS][LINKS] = '{default: 0};  // the direction loses every flit whole
 
   // PHY LINK-UP AND RECEIVE NOISE
   // +link_up_mode=0 raises phy_link_up at both ends in the first cycle after
@@ -334,7 +335,10 @@ module tb_quad;
 
       // +phy_drop_low makes the PHY drop what is sent while it reports
       // standby or sleep, the beat 1 of the acknowledgement cycle included.
-      always @(negedge clk) u_phy.mute <= phy_drop_low != 0 && g_pair[pair_of(s, PEER)].u_power.state != PM_ACTIVE;
+      // phy_silent loses every flit from the next beat 0 on.
+      always @(negedge clk)
+        u_phy.mute <= (phy_silent[s][l] && (u_phy.mute || u_phy.in_beat == 0)) ||
+            (phy_drop_low != 0 && g_pair[pair_of(s, PEER)].u_power.state != PM_ACTIVE);
       always @(negedge clk)
         u_phy.down <= bridge_rst_n[s] !== 1'b1 || bridge_rst_n[PEER] !== 1'b1 ||
             (link_up[s][l] !== 1'b1 && !late_up[s][l]) || (link_up[PEER][PEER_LINK] !== 1'b1 && !late_up[PEER][PEER_LINK]);
@@ -680,4 +684,5 @@ module tb_quad;
 
   `include "tb_quad_tests.svh"
   `include "tb_quad_ports.svh"
+  `include "tb_quad_link_faults.svh"
 endmodule

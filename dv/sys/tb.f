@@ -6,6 +6,7 @@ dv/sys/tb_sys_pkg.sv
 dv/sys/tb_phy.sv
 dv/sys/tb_link_mon.sv
 dv/sys/tb_port_rules.sv
+dv/sys/tb_pm_open_mon.sv
 dv/sys/tb_power_mon.sv
 dv/sys/tb_reset_mon.sv
 dv/sys/tb_bound_mon.sv

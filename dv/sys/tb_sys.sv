@@ -606,4 +606,5 @@ module tb_sys;
   `include "tb_sys_power.svh"
   `include "tb_sys_stress.svh"
   `include "tb_sys_ports.svh"
+  `include "tb_sys_link_faults.svh"
 endmodule

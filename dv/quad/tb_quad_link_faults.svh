@@ -1,0 +1,352 @@
+// LINK POWER ENTRY MONITORS
+for (genvar s = 0; s < SOCKETS; s++) begin : g_pm_open
+  for (genvar l = 0; l < LINKS; l++) begin : g_link
+    tb_pm_open_mon #(
+        .NAME($sformatf("socket %0d link %0d", s, l)),
+        .SOCKET(s),
+        .PEER(peer_of(s, l)),
+        .BEATS(BEATS)
+    ) u_mon (
+        .clk(clk),
+        .rst_n(bridge_rst_n[s]),
+        .ignore(isolated[s]),
+        .link_up(link_up[s][l]),
+        .tx_valid(tx_valid[s][l]),
+        .tx_data(tx_data[s][l*LANE_W+:LANE_W]),
+        .rx_valid(rx_valid[s][l]),
+        .rx_data(rx_data[s][l*LANE_W+:LANE_W]),
+        .pm_req(pm_req[s][2*l+:2]),
+        .pm_ack(pm_ack[s][l]),
+        .req_in_valid(req_in_valid[s]),
+        .req_in(req_in[s]),
+        .rsp_out_valid(rsp_out_valid[s]),
+        .rsp_out(rsp_out[s]),
+        .dat_in_valid(dat_in_valid[s]),
+        .dat_in(dat_in[s])
+    );
+  end
+end
+
+// RECEIVED CRC ERRORS
+// Flits that each bridge must complete, framed at its receive ports as the
+// section on the PHY parallel interface says: beat 0 is the first valid beat
+// after a gap, and every beat from a standby or sleep acknowledgement up to
+// the first cycle without a valid beat is dropped. crc_expected counts the
+// completed flits with a bad CRC. A flit whose beat 0 came in the cycle
+// before the acknowledgement and whose beat 1 came with it is counted in
+// crc_straddled (bad CRC) or good_straddled.
+longint crc_expected[SOCKETS] = '{default: 0};
+longint crc_straddled[SOCKETS] = '{default: 0};
+longint good_straddled[SOCKETS] = '{default: 0};
+
+for (genvar s = 0; s < SOCKETS; s++) begin : g_crc_frame
+  for (genvar l = 0; l < LINKS; l++) begin : g_link
+    int beat = 0;
+    bit discard = 0;
+    bit entered = 0;
+    logic [FLIT_W-1:0] flit;
+
+    function automatic bit crc_bad(logic [FLIT_W-1:0] whole);
+      flit_trailer_t trailer;
+      trailer = whole[FLIT_W-1:FLIT_PAYLOAD_W];
+      return trailer.crc !== tb_crc16({whole[FLIT_PAYLOAD_W+31:FLIT_PAYLOAD_W], whole[FLIT_PAYLOAD_W-1:0]});
+    endfunction
+
+    always @(posedge clk) begin
+      bit entry_now;
+      if (bridge_rst_n[s] !== 1'b1 || link_up[s][l] !== 1'b1 || isolated[s]) begin
+        beat = 0;
+        discard = 0;
+        entered = 0;
+      end else begin
+        entry_now = pm_ack[s][l] === 1'b1 && pm_req[s][2*l+:2] != PM_ACTIVE;
+        if (entry_now && !entered) begin
+          if (beat == 1 && rx_valid[s][l] === 1'b1) begin
+            flit[LANE_W+:LANE_W] = rx_data[s][l*LANE_W+:LANE_W];
+            if (crc_bad(flit)) crc_straddled[s]++;
+            else good_straddled[s]++;
+          end
+          discard = 1;
+        end
+        entered = entry_now;
+        if (rx_valid[s][l] !== 1'b1) begin
+          beat = 0;
+          discard = 0;
+        end else if (!discard) begin
+          flit[beat*LANE_W+:LANE_W] = rx_data[s][l*LANE_W+:LANE_W];
+          beat = (beat + 1) % BEATS;
+          if (beat == 0 && crc_bad(flit)) crc_expected[s]++;
+        end
+      end
+    end
+  end
+end
+
+// GRANT WATCH
+// Cycles at which bridge 1 sends a watched line's proxy read to its home
+// agent, the home's Data reaches bridge 1, and bridge 0 hands the line's last
+// beat to its requester.
+line_addr_t read_watch_line = '1;
+longint read_watch_proxy = -1;
+longint read_watch_grant = -1;
+longint read_watch_done = -1;
+int read_watch_grant_state = -1;
+bit read_watch_poison = 0;
+
+always @(posedge clk) begin
+  fab_req_t req;
+  fab_dat_t dat;
+  if (rst_n) begin
+    req = fab_req_t'(req_out[1]);
+    if (req_out_valid[1] === 1'b1 && req.addr == read_watch_line && read_watch_proxy < 0) read_watch_proxy = tb_cfg::now;
+    dat = fab_dat_t'(dat_in[1]);
+    if (dat_in_valid[1] === 1'b1 && dat.op == FDAT_DATA && dat.addr == read_watch_line && read_watch_grant < 0)
+      read_watch_grant = tb_cfg::now;
+    dat = fab_dat_t'(dat_out[0]);
+    if (dat_out_valid[0] === 1'b1 && dat.op == FDAT_DATA && dat.addr == read_watch_line && dat.beat) begin
+      read_watch_done = tb_cfg::now;
+      read_watch_grant_state = int'(dat.state);
+      read_watch_poison = dat.poison;
+    end
+  end
+end
+
+function automatic void watch_read(line_addr_t line);
+  read_watch_line = line;
+  read_watch_proxy = -1;
+  read_watch_grant = -1;
+  read_watch_done = -1;
+  read_watch_grant_state = -1;
+  read_watch_poison = 0;
+endfunction
+
+// FAR END FALLING SILENT
+// The duo test sys/far_silent on link 0 of socket 0, which meets link 2 of
+// socket 1. Socket 0 reads a line of socket 1 while socket 1's home agent
+// holds its grant, and once bridge 1 has acknowledged the request the PHY
+// loses every flit from socket 1 toward socket 0 whole, from a beat 0 on.
+// Bridge 0's link 0 must become fatal within Tdetect of bridge 1's error and
+// the read must end with poisoned GRANT_ERR data within Tdrain after that.
+localparam int SilentHomeLatency = 400;
+
+task automatic test_far_silent();
+  logic [31:0] status, errors, first, crc;
+  line_addr_t line;
+  longint mute_at;
+  longint fatal_far;
+  longint fatal_near;
+  longint errors_before;
+  int home_latency;
+  int waited;
+  if (peer_of(0, 0) != 1 || link_to(1, 0) != 2) $fatal(1, "far_silent: link 0 of socket 0 does not meet link 2 of socket 1");
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_write(s, 12'h014, 32'h0);
+    apb_write(s, 12'h040, 32'h1FE);
+  end
+  tb_cfg::errors_allowed = 1;
+  tb_cfg::poison_allowed = 1;
+  home_latency = tb_cfg::home_latency;
+  tb_cfg::home_latency = SilentHomeLatency;
+  line = home_line(1, 510000);
+  watch_read(line);
+  errors_before = agent(0, 0).error_done;
+  script(0, 0, 0, line);
+
+  // mute once the request is acknowledged and before the grant
+  waited = 0;
+  while (read_watch_proxy < 0 ||
+         g_port_rules[0].g_link[0].u_link.tx_oldest != g_port_rules[0].g_link[0].u_link.tx_next_seq) begin
+    @(posedge clk);
+    if (++waited > 2000) $fatal(1, "[%0d] far_silent: the read never reached the home agent of socket 1", tb_cfg::now);
+  end
+  repeat (16) @(posedge clk);
+  @(negedge clk);
+  phy_silent[1][2] = 1;
+  mute_at = tb_cfg::now;
+  if (read_watch_grant >= 0) $fatal(1, "[%0d] far_silent: the grant reached bridge 1 before the mute", tb_cfg::now);
+  $display("[%0d] far_silent: request acknowledged, every flit from socket 1 toward socket 0 is lost from now on",
+           tb_cfg::now);
+
+  waited = 0;
+  while (!link_lost[1][2]) begin
+    @(posedge clk);
+    if (++waited > 40000) $fatal(1, "[%0d] far_silent: bridge 1 never reached its replay limit", tb_cfg::now);
+  end
+  fatal_far = tb_cfg::now;
+  $display("[%0d] far_silent: bridge 1 stopped sending to socket 0 (grant at bridge 1 %0d cycles after the mute), Tdetect %0d, Tdrain %0d",
+           tb_cfg::now, read_watch_grant - mute_at, tb_cfg::detect_bound, tb_cfg::drain_bound);
+
+  // link fatal at bridge 0, then the read
+  fatal_near = -1;
+  while (tb_cfg::now - fatal_far <= tb_cfg::detect_bound + tb_cfg::drain_bound && (fatal_near < 0 || read_watch_done < 0))
+    if (fatal_near < 0) begin
+      apb_read(0, 12'h010, status);
+      if (status[8] === 1'b1) fatal_near = tb_cfg::now;
+    end else begin
+      @(posedge clk);
+    end
+  apb_read(0, 12'h010, status);
+  apb_read(0, 12'h040, errors);
+  apb_read(0, 12'h044, first);
+  apb_read(0, 12'h054, crc);
+  $display("[%0d] far_silent: bridge 0 STATUS %h ERR_STATUS %h ERR_FIRST %h CRC_COUNT %0d irq %b, link 0 fatal %0d cycles after bridge 1 stopped, read done %0d cycles after that with grant %0d poison %0d (-1 for never)",
+           tb_cfg::now, status, errors, first, crc, irq[0], fatal_near < 0 ? -1 : fatal_near - fatal_far,
+           fatal_near < 0 || read_watch_done < 0 ? -1 : read_watch_done - fatal_near, read_watch_grant_state, read_watch_poison);
+  if (fatal_near < 0 || fatal_near - fatal_far > tb_cfg::detect_bound)
+    tb_error($sformatf("far_silent: bridge 0 did not see link 0 fatal within Tdetect = %0d cycles of the far end's error",
+                       tb_cfg::detect_bound));
+  if (fatal_near >= 0 && (read_watch_done < 0 || read_watch_done - fatal_near > tb_cfg::drain_bound))
+    tb_error($sformatf("far_silent: the read of line %h did not complete within Tdrain = %0d cycles of the link error",
+                       line, tb_cfg::drain_bound));
+  if (read_watch_done >= 0 && (read_watch_grant_state != GRANT_ERR || !read_watch_poison))
+    tb_error($sformatf("far_silent: the read of line %h ended with grant %0d poison %0d, expected GRANT_ERR with poison",
+                       line, read_watch_grant_state, read_watch_poison));
+  if (read_watch_done >= 0 && agent(0, 0).error_done != errors_before + 1)
+    tb_error($sformatf("far_silent: agent 0/0 saw %0d error completions, expected 1", agent(0, 0).error_done - errors_before));
+  if (status[10:9] !== 2'b00) tb_error($sformatf("far_silent: STATUS %h, links 1 and 2 of bridge 0 must stay usable", status));
+
+  // error log of a fatal link error on link 0
+  if (fatal_near >= 0) begin
+    if (errors[4] !== 1'b1 && errors[5] !== 1'b1)
+      tb_error($sformatf("far_silent: ERR_STATUS %h has neither ERR_REPLAY_LIMIT nor ERR_LINK_DOWN", errors));
+    if (errors[8] !== 1'b1)
+      tb_error($sformatf("far_silent: ERR_STATUS %h lacks ERR_REMOTE_ERROR for the drained read", errors));
+    if (first[31] !== 1'b1 || first[11:8] !== 4'd5 || !(first[3:0] inside {4'd4, 4'd5}))
+      tb_error($sformatf("far_silent: ERR_FIRST %h, expected a fatal link error of link 0 (source 5)", first));
+    if (irq[0] !== 1'b1) tb_error("far_silent: irq of bridge 0 is low after its fatal link error");
+  end
+  if (crc !== 0) tb_error($sformatf("far_silent: bridge 0 counted %0d CRC errors, the PHY corrupted none", crc));
+
+  // recovery
+  phy_silent[1][2] = 0;
+  tb_cfg::home_latency = home_latency;
+  tb_cfg::errors_allowed = 0;
+  tb_cfg::poison_allowed = 0;
+  do_reset(1, 20);
+  bring_up();
+  for (int k = 0; k < 8; k++) script(0, k, k % 2, home_line(1 + k % 3, 510100 + k));
+  run_script("reads after the recovery");
+endtask
+
+// BEAT IN THE CYCLE OF THE ENTRY ACKNOWLEDGEMENT
+// Socket 0 reads a line of socket 1, and the link then idles into standby.
+// From the first LCTL_PM_REQ on that link up to the entry, the PHY corrupts
+// every idle flit from socket 1 toward socket 0. The PHY's standby entry time
+// moves by a cycle each round, so in some rounds a corrupted flit has its
+// beat 0 in the cycle before phy_pm_ack and its beat 1 in the cycle of it.
+// CRC_COUNT of every bridge must grow by exactly the bad flits that the
+// framing of the specification completes, which leaves out such a flit.
+localparam int EntryRounds = 12;
+
+task automatic test_pm_entry_beat();
+  logic [31:0] crc_before[SOCKETS];
+  logic [31:0] crc_after[SOCKETS];
+  longint expected[SOCKETS];
+  longint straddled;
+  longint good;
+  longint requests;
+  int entries;
+  int waited;
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd16);
+  repeat (400) @(posedge clk);
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h054, crc_before[s]);
+    expected[s] = crc_expected[s];
+  end
+  straddled = crc_straddled[0];
+  good = good_straddled[0];
+
+  entries = 0;
+  for (int round = 0; round < EntryRounds; round++) begin
+    g_pair[pair_of(0, 1)].u_power.entry_cycles[PM_STANDBY] = 8 + round % 4;
+    script(0, round % REQUESTERS, 0, home_line(1, 530000 + round));
+    run_script("read before the entry");
+
+    // first handshake request of either end
+    requests = link_ctl[0][0][LCTL_PM_REQ] + link_ctl[1][2][LCTL_PM_REQ];
+    waited = 0;
+    while (link_ctl[0][0][LCTL_PM_REQ] + link_ctl[1][2][LCTL_PM_REQ] == requests) begin
+      @(posedge clk);
+      if (++waited > 4000) $fatal(1, "[%0d] pm_entry_beat: no LCTL_PM_REQ on link 0-1", tb_cfg::now);
+    end
+    @(negedge clk);
+    g_socket[1].g_link[2].u_phy.corrupt_kind = FLIT_IDLE;
+    g_socket[1].g_link[2].u_phy.corrupt_left = 1000;
+
+    // entry at socket 0, or the handshake gives up
+    waited = 0;
+    while (!(pm_ack[0][0] === 1'b1 && pm_req[0][1:0] == PM_STANDBY) && waited < 600) begin
+      @(posedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    g_socket[1].g_link[2].u_phy.corrupt_left = 0;
+    g_socket[1].g_link[2].u_phy.corrupt_kind = -1;
+    if (waited < 600) entries++;
+    repeat (200) @(posedge clk);
+  end
+
+  // the last read wakes the link, so every beat in flight has arrived
+  script(0, 0, 0, home_line(1, 530100));
+  run_script("read after the last entry");
+  repeat (400) @(posedge clk);
+  for (int s = 0; s < SOCKETS; s++) begin
+    apb_read(s, 12'h054, crc_after[s]);
+    expected[s] = crc_expected[s] - expected[s];
+  end
+  straddled = crc_straddled[0] - straddled;
+  good = good_straddled[0] - good;
+  $display("[%0d] pm_entry_beat: %0d standby entries, %0d corrupted and %0d good flits straddled the acknowledgement at socket 0, CRC_COUNT grew by %0d, %0d, %0d, %0d, expected %0d, %0d, %0d, %0d",
+           tb_cfg::now, entries, straddled, good, crc_after[0] - crc_before[0], crc_after[1] - crc_before[1], crc_after[2] - crc_before[2],
+           crc_after[3] - crc_before[3], expected[0], expected[1], expected[2], expected[3]);
+  if (entries < EntryRounds / 2) tb_error($sformatf("pm_entry_beat: only %0d of %0d rounds reached standby", entries, EntryRounds));
+  if (straddled == 0) tb_error("pm_entry_beat: no corrupted flit straddled an acknowledgement at socket 0");
+  if (expected[0] == 0) tb_error("pm_entry_beat: socket 0 completed no corrupted flit before an entry");
+  for (int s = 0; s < SOCKETS; s++)
+    if (longint'(crc_after[s] - crc_before[s]) != expected[s])
+      tb_error($sformatf("pm_entry_beat: CRC_COUNT of socket %0d grew by %0d, the flits it had to complete carried %0d bad CRCs",
+                         s, crc_after[s] - crc_before[s], expected[s]));
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd64);
+  g_pair[pair_of(0, 1)].u_power.entry_cycles[PM_STANDBY] = 8;
+endtask
+
+// STANDBY WITH GRANTS QUEUED FOR THE DAT PORT
+// The duo test sys/pm_open_reads on link 0 of socket 0. Twelve agents of
+// socket 0 read lines of socket 1 at once under one DAT credit returned B
+// cycles after each use, with STANDBY_IDLE at 16. The link power monitor
+// fails every LCTL_PM_REQ or LCTL_PM_ACK that socket 0 sends on link 0 while
+// one of the reads is still open there.
+localparam int OpenReaders = 12;
+
+task automatic test_pm_open_reads();
+  longint judged;
+  longint first_done;
+  longint last_done;
+  class_reset(0, CLASS_DAT, 1, tb_cfg::fair);
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd16);
+  repeat (400) @(posedge clk);
+  judged = g_pm_open[0].g_link[0].u_mon.judged_flits;
+  for (int a = 0; a < OpenReaders; a++) begin
+    agent(0, a).latency_max = 0;
+    script(0, a, 0, home_line(1, 520000 + a));
+  end
+  run_script("twelve reads under one DAT credit");
+  repeat (1000) @(posedge clk);
+  first_done = -1;
+  last_done = 0;
+  for (int a = 0; a < OpenReaders; a++) begin
+    if (first_done < 0 || agent(0, a).latency_max < first_done) first_done = agent(0, a).latency_max;
+    if (agent(0, a).latency_max > last_done) last_done = agent(0, a).latency_max;
+  end
+  $display("[%0d] pm_open_reads: reads took %0d to %0d cycles, %0d handshake flits of socket 0 link 0 judged, %0d sent with work open",
+           tb_cfg::now, first_done, last_done, g_pm_open[0].g_link[0].u_mon.judged_flits - judged,
+           g_pm_open[0].g_link[0].u_mon.violations);
+  if (g_pm_open[0].g_link[0].u_mon.judged_flits == judged)
+    tb_error("pm_open_reads: socket 0 sent no LCTL_PM_REQ or LCTL_PM_ACK on link 0, so nothing was judged");
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd64);
+  class_restore();
+endtask
+
+`QUAD_TEST("far_silent", test_far_silent())
+`QUAD_TEST("pm_entry_beat", test_pm_entry_beat())
+`QUAD_TEST("pm_open_reads", test_pm_open_reads())
