@@ -38,6 +38,7 @@ end
 longint crc_expected[SOCKETS] = '{default: 0};
 longint crc_straddled[SOCKETS] = '{default: 0};
 longint good_straddled[SOCKETS] = '{default: 0};
+longint good_last[SOCKETS][LINKS] = '{default: -1};  // last completed flit with a good CRC
 
 for (genvar s = 0; s < SOCKETS; s++) begin : g_crc_frame
   for (genvar l = 0; l < LINKS; l++) begin : g_link
@@ -76,6 +77,7 @@ for (genvar s = 0; s < SOCKETS; s++) begin : g_crc_frame
           flit[beat*LANE_W+:LANE_W] = rx_data[s][l*LANE_W+:LANE_W];
           beat = (beat + 1) % BEATS;
           if (beat == 0 && crc_bad(flit)) crc_expected[s]++;
+          else if (beat == 0) good_last[s][l] = tb_cfg::now;
         end
       end
     end
@@ -125,16 +127,28 @@ endfunction
 // socket 1. Socket 0 reads a line of socket 1 while socket 1's home agent
 // holds its grant, and once bridge 1 has acknowledged the request the PHY
 // loses every flit from socket 1 toward socket 0 whole, from a beat 0 on.
-// Bridge 0's link 0 must become fatal within Tdetect of bridge 1's error and
+// Only bridge 0's receive time-out can end the wait. Link 0 of bridge 0 must
+// become fatal with ERR_REPLAY_LIMIT within Tdetect of bridge 1's error, and
 // the read must end with poisoned GRANT_ERR data within Tdrain after that.
-localparam int SilentHomeLatency = 400;
+// far_silent_drain_log also asks for ERR_REMOTE_ERROR.
+localparam int SilentHomeLatency = 400;  // holds the grant well past the mute
+localparam int SilentLimit = 8;  // REPLAY_LIMIT after reset
+localparam int SilentSlack = 16;  // the receiver's pipeline, as in the Completion bound figure
 
-task automatic test_far_silent();
+longint silent_irq = -1;
+longint silent_far = -1;
+
+always @(posedge clk)
+  if (rst_n) begin
+    if (irq[0] === 1'b1 && silent_irq < 0) silent_irq = tb_cfg::now;
+    if (link_lost[1][2] && silent_far < 0) silent_far = tb_cfg::now;
+  end
+
+task automatic test_far_silent(input bit drain_log);
   logic [31:0] status, errors, first, crc;
   line_addr_t line;
   longint mute_at;
-  longint fatal_far;
-  longint fatal_near;
+  longint quiet;
   longint errors_before;
   int home_latency;
   int waited;
@@ -161,60 +175,56 @@ task automatic test_far_silent();
   end
   repeat (16) @(posedge clk);
   @(negedge clk);
+  silent_irq = -1;
+  silent_far = -1;
   phy_silent[1][2] = 1;
   mute_at = tb_cfg::now;
   if (read_watch_grant >= 0) $fatal(1, "[%0d] far_silent: the grant reached bridge 1 before the mute", tb_cfg::now);
   $display("[%0d] far_silent: request acknowledged, every flit from socket 1 toward socket 0 is lost from now on",
            tb_cfg::now);
 
+  // both ends fatal, then the read
   waited = 0;
-  while (!link_lost[1][2]) begin
+  while (silent_far < 0 || silent_irq < 0 || read_watch_done < 0) begin
     @(posedge clk);
-    if (++waited > 40000) $fatal(1, "[%0d] far_silent: bridge 1 never reached its replay limit", tb_cfg::now);
+    if (++waited > 20000) break;
   end
-  fatal_far = tb_cfg::now;
-  $display("[%0d] far_silent: bridge 1 stopped sending to socket 0 (grant at bridge 1 %0d cycles after the mute), Tdetect %0d, Tdrain %0d",
-           tb_cfg::now, read_watch_grant - mute_at, tb_cfg::detect_bound, tb_cfg::drain_bound);
-
-  // link fatal at bridge 0, then the read
-  fatal_near = -1;
-  while (tb_cfg::now - fatal_far <= tb_cfg::detect_bound + tb_cfg::drain_bound && (fatal_near < 0 || read_watch_done < 0))
-    if (fatal_near < 0) begin
-      apb_read(0, 12'h010, status);
-      if (status[8] === 1'b1) fatal_near = tb_cfg::now;
-    end else begin
-      @(posedge clk);
-    end
   apb_read(0, 12'h010, status);
   apb_read(0, 12'h040, errors);
   apb_read(0, 12'h044, first);
   apb_read(0, 12'h054, crc);
-  $display("[%0d] far_silent: bridge 0 STATUS %h ERR_STATUS %h ERR_FIRST %h CRC_COUNT %0d irq %b, link 0 fatal %0d cycles after bridge 1 stopped, read done %0d cycles after that with grant %0d poison %0d (-1 for never)",
-           tb_cfg::now, status, errors, first, crc, irq[0], fatal_near < 0 ? -1 : fatal_near - fatal_far,
-           fatal_near < 0 || read_watch_done < 0 ? -1 : read_watch_done - fatal_near, read_watch_grant_state, read_watch_poison);
-  if (fatal_near < 0 || fatal_near - fatal_far > tb_cfg::detect_bound)
-    tb_error($sformatf("far_silent: bridge 0 did not see link 0 fatal within Tdetect = %0d cycles of the far end's error",
-                       tb_cfg::detect_bound));
-  if (fatal_near >= 0 && (read_watch_done < 0 || read_watch_done - fatal_near > tb_cfg::drain_bound))
-    tb_error($sformatf("far_silent: the read of line %h did not complete within Tdrain = %0d cycles of the link error",
-                       line, tb_cfg::drain_bound));
+  quiet = silent_irq - good_last[0][0];
+  $display("[%0d] far_silent: mute at %0d, grant at bridge 1 %0d, bridge 1 stopped %0d, last good flit at bridge 0 link 0 %0d, bridge 0 irq %0d, read done %0d (-1 for never)",
+           tb_cfg::now, mute_at, read_watch_grant, silent_far, good_last[0][0], silent_irq, read_watch_done);
+  $display("[%0d] far_silent: bridge 0 STATUS %h ERR_STATUS %h ERR_FIRST %h CRC_COUNT %0d, error %0d cycles after bridge 1's and %0d after its last good flit, read done %0d cycles after it with grant %0d poison %0d; Tdetect %0d, Tdrain %0d",
+           tb_cfg::now, status, errors, first, crc, silent_irq - silent_far, quiet, read_watch_done - silent_irq,
+           read_watch_grant_state, read_watch_poison, tb_cfg::detect_bound, tb_cfg::drain_bound);
+  if (silent_far < 0) tb_error("far_silent: bridge 1 never stopped sending to socket 0");
+  if (silent_irq < 0 || status[8] !== 1'b1) begin
+    tb_error("far_silent: bridge 0 never raised a fatal link error on link 0");
+  end else begin
+    if (silent_far >= 0 && silent_irq - silent_far > tb_cfg::detect_bound)
+      tb_error($sformatf("far_silent: bridge 0's error came %0d cycles after the far end's, Tdetect is %0d",
+                         silent_irq - silent_far, tb_cfg::detect_bound));
+    if (quiet < (SilentLimit + 1) * 128 || quiet > (SilentLimit + 2) * 128 + SilentSlack)
+      tb_error($sformatf("far_silent: bridge 0's error came %0d cycles after its last good flit, the receive time-out allows %0d to %0d",
+                         quiet, (SilentLimit + 1) * 128, (SilentLimit + 2) * 128 + SilentSlack));
+    if (read_watch_done < 0 || read_watch_done - silent_irq > tb_cfg::drain_bound)
+      tb_error($sformatf("far_silent: the read of line %h did not complete within Tdrain = %0d cycles of the link error",
+                         line, tb_cfg::drain_bound));
+    if (errors[4] !== 1'b1 || errors[5] !== 1'b0)
+      tb_error($sformatf("far_silent: ERR_STATUS %h, expected ERR_REPLAY_LIMIT without ERR_LINK_DOWN", errors));
+    if (drain_log && errors[8] !== 1'b1)
+      tb_error($sformatf("far_silent: ERR_STATUS %h lacks ERR_REMOTE_ERROR for the drained read", errors));
+    if (first[31] !== 1'b1 || first[11:8] !== 4'd5 || first[3:0] !== 4'd4)
+      tb_error($sformatf("far_silent: ERR_FIRST %h, expected ERR_REPLAY_LIMIT of link 0 (source 5)", first));
+  end
+  if (status[10:9] !== 2'b00) tb_error($sformatf("far_silent: STATUS %h, links 1 and 2 of bridge 0 must stay usable", status));
   if (read_watch_done >= 0 && (read_watch_grant_state != GRANT_ERR || !read_watch_poison))
     tb_error($sformatf("far_silent: the read of line %h ended with grant %0d poison %0d, expected GRANT_ERR with poison",
                        line, read_watch_grant_state, read_watch_poison));
   if (read_watch_done >= 0 && agent(0, 0).error_done != errors_before + 1)
     tb_error($sformatf("far_silent: agent 0/0 saw %0d error completions, expected 1", agent(0, 0).error_done - errors_before));
-  if (status[10:9] !== 2'b00) tb_error($sformatf("far_silent: STATUS %h, links 1 and 2 of bridge 0 must stay usable", status));
-
-  // error log of a fatal link error on link 0
-  if (fatal_near >= 0) begin
-    if (errors[4] !== 1'b1 && errors[5] !== 1'b1)
-      tb_error($sformatf("far_silent: ERR_STATUS %h has neither ERR_REPLAY_LIMIT nor ERR_LINK_DOWN", errors));
-    if (errors[8] !== 1'b1)
-      tb_error($sformatf("far_silent: ERR_STATUS %h lacks ERR_REMOTE_ERROR for the drained read", errors));
-    if (first[31] !== 1'b1 || first[11:8] !== 4'd5 || !(first[3:0] inside {4'd4, 4'd5}))
-      tb_error($sformatf("far_silent: ERR_FIRST %h, expected a fatal link error of link 0 (source 5)", first));
-    if (irq[0] !== 1'b1) tb_error("far_silent: irq of bridge 0 is low after its fatal link error");
-  end
   if (crc !== 0) tb_error($sformatf("far_silent: bridge 0 counted %0d CRC errors, the PHY corrupted none", crc));
 
   // recovery
@@ -347,6 +357,43 @@ task automatic test_pm_open_reads();
   class_restore();
 endtask
 
-`QUAD_TEST("far_silent", test_far_silent())
+// STANDBY WITH SNOOP ANSWERS QUEUED FOR THE SNP PORT
+// Agents of socket 0 read twelve lines of socket 1, and socket 0's fabric
+// grants one SNP credit, returned B cycles after each use. Agents of socket
+// 1 then store to the twelve lines at once, so bridge 1 snoops socket 0 for
+// each of them and socket 0's fabric snoops leave one per B cycles. The
+// monitor fails every LCTL_PM_REQ or LCTL_PM_ACK that bridge 1 sends while
+// one of its snoops awaits its answer from socket 0.
+task automatic test_pm_open_snoops();
+  line_addr_t lines[OpenReaders];
+  longint judged;
+  longint snoops;
+  class_reset(0, CLASS_SNP, 1, tb_cfg::fair);
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd16);
+  for (int a = 0; a < OpenReaders; a++) begin
+    lines[a] = home_line(1, 540000 + a);
+    script(0, a, 0, lines[a]);
+  end
+  run_script("remote readers");
+  repeat (400) @(posedge clk);
+  judged = g_pm_open[1].g_link[2].u_mon.judged_flits;
+  snoops = g_pm_open[1].g_link[2].u_mon.snoops_sent;
+  for (int a = 0; a < OpenReaders; a++) script(1, a, 1, lines[a]);
+  run_script("home writers");
+  repeat (1000) @(posedge clk);
+  for (int a = 0; a < OpenReaders; a++) expect_state(0, a, lines[a], ST_I);
+  $display("[%0d] pm_open_snoops: bridge 1 sent %0d snoops to socket 0, %0d of its handshake flits judged, %0d sent with work open",
+           tb_cfg::now, g_pm_open[1].g_link[2].u_mon.snoops_sent - snoops, g_pm_open[1].g_link[2].u_mon.judged_flits - judged,
+           g_pm_open[1].g_link[2].u_mon.violations);
+  if (g_pm_open[1].g_link[2].u_mon.snoops_sent - snoops < OpenReaders)
+    tb_error("pm_open_snoops: bridge 1 sent fewer snoops to socket 0 than lines were written");
+  if (g_pm_open[1].g_link[2].u_mon.judged_flits == judged)
+    tb_error("pm_open_snoops: bridge 1 sent no LCTL_PM_REQ or LCTL_PM_ACK on its link to socket 0, so nothing was judged");
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd64);
+  class_restore();
+endtask
+
+`QUAD_TESTS({"far_silent", "far_silent_drain_log"}, test_far_silent(test_name == "far_silent_drain_log"))
 `QUAD_TEST("pm_entry_beat", test_pm_entry_beat())
 `QUAD_TEST("pm_open_reads", test_pm_open_reads())
+`QUAD_TEST("pm_open_snoops", test_pm_open_snoops())

@@ -65,6 +65,7 @@ module tb_pm_open_mon
   bit ack_due;  // LCTL_PM_REQ received, not yet answered
   longint judged_flits;
   longint violations;
+  longint snoops_sent;
   int shown;
 
   function automatic void clear();
@@ -96,6 +97,7 @@ module tb_pm_open_mon
     cycle = 0;
     judged_flits = 0;
     violations = 0;
+    snoops_sent = 0;
     shown = 0;
     clear();
   end
@@ -207,6 +209,7 @@ module tb_pm_open_mon
           if (!header.valid) continue;
           if (header.vc == VC_REQ && header.op == LREQ_WB) bind_writeback(header.addr, int'(header.src_tag));
           if (header.vc == VC_SNP) begin
+            snoops_sent++;
             snoops[int'(header.src_tag)] = cycle;
             snoop_line[int'(header.src_tag)] = header.addr;
           end

@@ -67,17 +67,38 @@ endfunction
 // every flit toward socket 0 whole, with phy_link_up high, and bridge 0's own
 // flits still arrive. Bridge 1 resends its data on its ack time-out and goes
 // fatal at REPLAY_LIMIT. Bridge 0 sees no bad flit and has nothing to resend,
-// yet its link must become fatal within Tdetect of bridge 1's error and the
-// read must end with poisoned GRANT_ERR data within Tdrain after that
-// (Interface specification, Completion bound and Fatal link error and drain).
+// so only its receive time-out can end the wait (Interface specification,
+// Sequence numbers, acknowledgements and replay). Its link must become fatal
+// with ERR_REPLAY_LIMIT within Tdetect of bridge 1's error, and the read must
+// end with poisoned GRANT_ERR data within Tdrain after that (Completion bound,
+// Fatal link error and drain). The error is timed at bridge 0's irq and the
+// last good flit at its receive port. far_silent_drain_log also asks for the
+// ERR_REMOTE_ERROR that the Errors table gives a read drained at the error.
 localparam int SilentHomeLatency = 400;  // holds the grant well past the mute
+localparam int SilentLimit = 8;  // REPLAY_LIMIT after reset
+localparam int SilentSlack = 16;  // the receiver's pipeline, as in the Completion bound figure
 
-task automatic test_far_silent();
-  logic [31:0] status, errors, first, crc, count;
+longint silent_good_last = -1;
+longint silent_irq = -1;
+longint silent_far = -1;
+
+always @(posedge clk) begin
+  flit_trailer_t trailer;
+  if (rst_n) begin
+    trailer = rx_data[0][FLIT_W-1:FLIT_PAYLOAD_W];
+    if (rx_valid[0] === 1'b1 && link_up[0] === 1'b1 &&
+        trailer.crc === tb_crc16({rx_data[0][FLIT_PAYLOAD_W+31:FLIT_PAYLOAD_W], rx_data[0][FLIT_PAYLOAD_W-1:0]}))
+      silent_good_last = tb_cfg::now;
+    if (irq[0] === 1'b1 && silent_irq < 0) silent_irq = tb_cfg::now;
+    if (link_lost[1] && silent_far < 0) silent_far = tb_cfg::now;
+  end
+end
+
+task automatic test_far_silent(input bit drain_log);
+  logic [31:0] status, errors, first, crc;
   line_addr_t line;
   longint mute_at;
-  longint fatal_far;
-  longint fatal_near;
+  longint quiet;
   longint errors_before;
   int home_latency;
   int waited;
@@ -85,7 +106,6 @@ task automatic test_far_silent();
     apb_write(s, 12'h014, 32'h0);
     apb_write(s, 12'h040, 32'h1FE);
   end
-  apb_read(0, 12'h050, count);
   tb_cfg::errors_allowed = 1;
   tb_cfg::poison_allowed = 1;
   home_latency = tb_cfg::home_latency;
@@ -103,58 +123,54 @@ task automatic test_far_silent();
   end
   repeat (16) @(posedge clk);
   @(negedge clk);
+  silent_irq = -1;
+  silent_far = -1;
   u_phy10.mute = 1;
   mute_at = tb_cfg::now;
   if (read_watch_grant >= 0) $fatal(1, "[%0d] far_silent: the grant reached bridge 1 before the mute", tb_cfg::now);
   $display("[%0d] far_silent: request acknowledged, every flit toward socket 0 is lost from now on", tb_cfg::now);
 
+  // both ends fatal, then the read
   waited = 0;
-  while (!link_lost[1]) begin
+  while (silent_far < 0 || silent_irq < 0 || read_watch_done < 0) begin
     @(posedge clk);
-    if (++waited > 40000) $fatal(1, "[%0d] far_silent: bridge 1 never reached its replay limit", tb_cfg::now);
+    if (++waited > 20000) break;
   end
-  fatal_far = tb_cfg::now;
-  $display("[%0d] far_silent: bridge 1 stopped sending (grant at bridge 1 %0d cycles after the mute), Tdetect %0d, Tdrain %0d",
-           tb_cfg::now, read_watch_grant - mute_at, tb_cfg::detect_bound, tb_cfg::drain_bound);
-
-  // link fatal at bridge 0, then the read
-  fatal_near = -1;
-  while (tb_cfg::now - fatal_far <= tb_cfg::detect_bound + tb_cfg::drain_bound && (fatal_near < 0 || read_watch_done < 0))
-    if (fatal_near < 0) begin
-      apb_read(0, 12'h010, status);
-      if (status[8] === 1'b1) fatal_near = tb_cfg::now;
-    end else begin
-      @(posedge clk);
-    end
   apb_read(0, 12'h010, status);
   apb_read(0, 12'h040, errors);
   apb_read(0, 12'h044, first);
   apb_read(0, 12'h054, crc);
-  $display("[%0d] far_silent: bridge 0 STATUS %h ERR_STATUS %h ERR_FIRST %h CRC_COUNT %0d irq %b, link fatal %0d cycles after bridge 1 stopped, read done %0d cycles after that with grant %0d poison %0d (-1 for never)",
-           tb_cfg::now, status, errors, first, crc, irq[0], fatal_near < 0 ? -1 : fatal_near - fatal_far,
-           fatal_near < 0 || read_watch_done < 0 ? -1 : read_watch_done - fatal_near, read_watch_grant_state, read_watch_poison);
-  if (fatal_near < 0 || fatal_near - fatal_far > tb_cfg::detect_bound)
-    tb_error($sformatf("far_silent: bridge 0 did not see its link fatal within Tdetect = %0d cycles of the far end's error",
-                       tb_cfg::detect_bound));
-  if (fatal_near >= 0 && (read_watch_done < 0 || read_watch_done - fatal_near > tb_cfg::drain_bound))
-    tb_error($sformatf("far_silent: the read of line %h did not complete within Tdrain = %0d cycles of the link error",
-                       line, tb_cfg::drain_bound));
+  quiet = silent_irq - silent_good_last;
+  $display("[%0d] far_silent: mute at %0d, grant at bridge 1 %0d, bridge 1 stopped %0d, last good flit at bridge 0 %0d, bridge 0 irq %0d, read done %0d (-1 for never)",
+           tb_cfg::now, mute_at, read_watch_grant, silent_far, silent_good_last, silent_irq, read_watch_done);
+  $display("[%0d] far_silent: bridge 0 STATUS %h ERR_STATUS %h ERR_FIRST %h CRC_COUNT %0d, error %0d cycles after bridge 1's and %0d after its last good flit, read done %0d cycles after it with grant %0d poison %0d; Tdetect %0d, Tdrain %0d",
+           tb_cfg::now, status, errors, first, crc, silent_irq - silent_far, quiet, read_watch_done - silent_irq,
+           read_watch_grant_state, read_watch_poison, tb_cfg::detect_bound, tb_cfg::drain_bound);
+  if (silent_far < 0) tb_error("far_silent: bridge 1 never stopped sending");
+  if (silent_irq < 0 || status[8] !== 1'b1) begin
+    tb_error("far_silent: bridge 0 never raised a fatal link error");
+  end else begin
+    if (silent_far >= 0 && silent_irq - silent_far > tb_cfg::detect_bound)
+      tb_error($sformatf("far_silent: bridge 0's error came %0d cycles after the far end's, Tdetect is %0d",
+                         silent_irq - silent_far, tb_cfg::detect_bound));
+    if (quiet < (SilentLimit + 1) * 128 || quiet > (SilentLimit + 2) * 128 + SilentSlack)
+      tb_error($sformatf("far_silent: bridge 0's error came %0d cycles after its last good flit, the receive time-out allows %0d to %0d",
+                         quiet, (SilentLimit + 1) * 128, (SilentLimit + 2) * 128 + SilentSlack));
+    if (read_watch_done < 0 || read_watch_done - silent_irq > tb_cfg::drain_bound)
+      tb_error($sformatf("far_silent: the read of line %h did not complete within Tdrain = %0d cycles of the link error",
+                         line, tb_cfg::drain_bound));
+    if (errors[4] !== 1'b1 || errors[5] !== 1'b0)
+      tb_error($sformatf("far_silent: ERR_STATUS %h, expected ERR_REPLAY_LIMIT without ERR_LINK_DOWN", errors));
+    if (drain_log && errors[8] !== 1'b1)
+      tb_error($sformatf("far_silent: ERR_STATUS %h lacks ERR_REMOTE_ERROR for the drained read", errors));
+    if (first[31] !== 1'b1 || first[11:8] !== 4'd5 || first[3:0] !== 4'd4)
+      tb_error($sformatf("far_silent: ERR_FIRST %h, expected ERR_REPLAY_LIMIT of link 0 (source 5)", first));
+  end
   if (read_watch_done >= 0 && (read_watch_grant_state != GRANT_ERR || !read_watch_poison))
     tb_error($sformatf("far_silent: the read of line %h ended with grant %0d poison %0d, expected GRANT_ERR with poison",
                        line, read_watch_grant_state, read_watch_poison));
   if (read_watch_done >= 0 && agent(0, 0).error_done != errors_before + 1)
     tb_error($sformatf("far_silent: agent 0/0 saw %0d error completions, expected 1", agent(0, 0).error_done - errors_before));
-
-  // error log of a fatal link error
-  if (fatal_near >= 0) begin
-    if (errors[4] !== 1'b1 && errors[5] !== 1'b1)
-      tb_error($sformatf("far_silent: ERR_STATUS %h has neither ERR_REPLAY_LIMIT nor ERR_LINK_DOWN", errors));
-    if (errors[8] !== 1'b1)
-      tb_error($sformatf("far_silent: ERR_STATUS %h lacks ERR_REMOTE_ERROR for the drained read", errors));
-    if (first[31] !== 1'b1 || first[11:8] !== 4'd5 || !(first[3:0] inside {4'd4, 4'd5}))
-      tb_error($sformatf("far_silent: ERR_FIRST %h, expected a fatal link error of link 0 (source 5)", first));
-    if (irq[0] !== 1'b1) tb_error("far_silent: irq of bridge 0 is low after its fatal link error");
-  end
   if (crc !== 0) tb_error($sformatf("far_silent: bridge 0 counted %0d CRC errors, the PHY corrupted none", crc));
 
   // recovery
@@ -205,5 +221,42 @@ task automatic test_pm_open_reads();
   class_restore();
 endtask
 
-`SYS_TEST("far_silent", test_far_silent())
+// STANDBY WITH SNOOP ANSWERS QUEUED FOR THE SNP PORT
+// Agents of socket 0 read twelve lines of socket 1, and socket 0's fabric
+// grants one SNP credit, returned B cycles after each use. Agents of socket
+// 1 then store to the twelve lines at once, so bridge 1 snoops socket 0 for
+// each of them and socket 0's fabric snoops leave one per B cycles. The
+// monitor fails every LCTL_PM_REQ or LCTL_PM_ACK that bridge 1 sends while
+// one of its snoops awaits its answer from socket 0.
+task automatic test_pm_open_snoops();
+  line_addr_t lines[OpenReaders];
+  longint judged;
+  longint snoops;
+  class_reset(0, CLASS_SNP, 1, tb_cfg::fair);
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd16);
+  for (int a = 0; a < OpenReaders; a++) begin
+    lines[a] = home_line(1, 540000 + a);
+    script(0, a, 0, lines[a]);
+  end
+  run_script("remote readers");
+  repeat (400) @(posedge clk);
+  judged = g_pm_open[1].u_mon.judged_flits;
+  snoops = g_pm_open[1].u_mon.snoops_sent;
+  for (int a = 0; a < OpenReaders; a++) script(1, a, 1, lines[a]);
+  run_script("home writers");
+  repeat (1000) @(posedge clk);
+  for (int a = 0; a < OpenReaders; a++) expect_state(0, a, lines[a], ST_I);
+  $display("[%0d] pm_open_snoops: bridge 1 sent %0d snoops to socket 0, %0d of its handshake flits judged, %0d sent with work open",
+           tb_cfg::now, g_pm_open[1].u_mon.snoops_sent - snoops, g_pm_open[1].u_mon.judged_flits - judged,
+           g_pm_open[1].u_mon.violations);
+  if (g_pm_open[1].u_mon.snoops_sent - snoops < OpenReaders)
+    tb_error("pm_open_snoops: bridge 1 sent fewer snoops to socket 0 than lines were written");
+  if (g_pm_open[1].u_mon.judged_flits == judged)
+    tb_error("pm_open_snoops: bridge 1 sent no LCTL_PM_REQ or LCTL_PM_ACK on its link, so nothing was judged");
+  for (int s = 0; s < SOCKETS; s++) apb_write(s, 12'h030, 32'd64);
+  class_restore();
+endtask
+
+`SYS_TESTS({"far_silent", "far_silent_drain_log"}, test_far_silent(test_name == "far_silent_drain_log"))
 `SYS_TEST("pm_open_reads", test_pm_open_reads())
+`SYS_TEST("pm_open_snoops", test_pm_open_snoops())
