@@ -133,7 +133,7 @@ endfunction
 // far_silent_drain_log also asks for ERR_REMOTE_ERROR.
 localparam int SilentHomeLatency = 400;  // holds the grant well past the mute
 localparam int SilentLimit = 8;  // REPLAY_LIMIT after reset
-localparam int SilentSlack = 16;  // the receiver's pipeline, as in the Completion bound figure
+localparam int SilentSlack = 16;  // the 16 cycles of the Completion bound figure for the receive time-out
 
 longint silent_irq = -1;
 longint silent_far = -1;
@@ -206,6 +206,9 @@ task automatic test_far_silent(input bit drain_log);
     if (silent_far >= 0 && silent_irq - silent_far > tb_cfg::detect_bound)
       tb_error($sformatf("far_silent: bridge 0's error came %0d cycles after the far end's, Tdetect is %0d",
                          silent_irq - silent_far, tb_cfg::detect_bound));
+    if (silent_far >= 0 && silent_irq - silent_far > (SilentLimit + 2) * 128 + tb_phy_cfg::latency + SilentSlack)
+      tb_error($sformatf("far_silent: bridge 0's error came %0d cycles after the far end's, the receive time-out gives %0d",
+                         silent_irq - silent_far, (SilentLimit + 2) * 128 + tb_phy_cfg::latency + SilentSlack));
     if (quiet < (SilentLimit + 1) * 128 || quiet > (SilentLimit + 2) * 128 + SilentSlack)
       tb_error($sformatf("far_silent: bridge 0's error came %0d cycles after its last good flit, the receive time-out allows %0d to %0d",
                          quiet, (SilentLimit + 1) * 128, (SilentLimit + 2) * 128 + SilentSlack));

@@ -35,6 +35,7 @@ module tb_pm_open_mon
   typedef struct {
     line_addr_t line;
     bit writeback;
+    bit has_data;  // the agent sent its WbData
     int tag;  // outbound entry of its LREQ_WB, -1 before
     longint since;
   } open_req_t;
@@ -162,14 +163,14 @@ module tb_pm_open_mon
     if (pick >= 0) requests.delete(pick);
   endfunction
 
+  // Writebacks of one line are active one at a time, so the LREQ_WB belongs
+  // to the one whose data has come and that has no LREQ_WB yet.
   function automatic void bind_writeback(line_addr_t line, int tag);
-    int pick;
-    pick = -1;
     foreach (requests[key])
-      if (requests[key].writeback && requests[key].tag < 0 && requests[key].line == line &&
-          (pick < 0 || requests[key].since < requests[pick].since))
-        pick = key;
-    if (pick >= 0) requests[pick].tag = tag;
+      if (requests[key].writeback && requests[key].has_data && requests[key].tag < 0 && requests[key].line == line) begin
+        requests[key].tag = tag;
+        return;
+      end
   endfunction
 
   function automatic void close_writeback(int tag);
@@ -303,7 +304,7 @@ module tb_pm_open_mon
     if (req_in_valid === 1'b1) begin
       req = fab_req_t'(req_in);
       if (int'(req.src) < REQUESTERS && tb_decode(req.addr, home) && int'(home) == PEER) begin
-        entry = '{line: req.addr, writeback: req.op == FREQ_WB, tag: -1, since: cycle};
+        entry = '{line: req.addr, writeback: req.op == FREQ_WB, has_data: 0, tag: -1, since: cycle};
         requests[int'(req.src) * 256 + int'(req.txn)] = entry;
       end
     end
@@ -316,6 +317,7 @@ module tb_pm_open_mon
       dat = fab_dat_t'(dat_in);
       key = int'(dat.src) * 256 + int'(dat.tag);
       if (dat.op == FDAT_WB_CANCEL && requests.exists(key) && requests[key].writeback) requests.delete(key);
+      if (dat.op == FDAT_WB_DATA && requests.exists(key) && requests[key].writeback) requests[key].has_data = 1;
     end
   endfunction
 
