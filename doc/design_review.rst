@@ -567,3 +567,23 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        ``sys/ports_link_fall_entry``, ``link/pm_*``
      - pass, but the handshake rules of the port-rule monitors still fire
        in some flow and random tests, see the README
+   * - RR-32
+     - The receive time-out ran through a PHY exit that the far end started
+       before this end saw its entry acknowledgement. Such an end goes from
+       its commit straight to the exit, so its count was never held, and on
+       the duo link bench at ``REPLAY_LIMIT`` = 0 it went fatal 13 cycles
+       after a 256-cycle sleep exit, or during a 1,500-cycle exit at the
+       default limit. The specification also left open a far end whose PHY
+       is lost in standby or sleep, which left an exit at this end unfinished,
+       and two ends that leave a platform reset far apart with
+       ``phy_link_up`` high.
+     - major
+     - A committed end that sees ``phy_wake`` counts that cycle as its entry,
+       so the count stays at zero to the end of the exit. The PHY rules bound
+       the entry acknowledgement skew and the exit time (4,096 cycles, or
+       ``phy_link_up`` falls), and the sockets leave a platform reset within
+       128 cycles of each other.
+     - ``link/pm_ack_skew_l0``, ``link/pm_ack_skew_x1500``,
+       ``link/pm_ack_skew_zero``
+     - pass in the link bench, and the exit time and reset rules have no
+       test

@@ -203,7 +203,7 @@ that arrives with ``phy_link_up`` high in the first cycle after a platform reset
 is received like any later one. After a bridge-only reset it is ignored, because
 the bridge comes up isolated.
 
-The platform must keep three rules, which the bridge does not check:
+The platform must keep these rules, which the bridge does not check:
 
 * A beat delivered while ``phy_link_up`` is high was sent by the far end after
   its own reset. A PHY that is not reset with the bridges discards the beats in
@@ -214,10 +214,23 @@ The platform must keep three rules, which the bridge does not check:
   in the same cycle meets this for any PHY latency.
 * ``phy_link_up`` rises at the two ends of a link within 128 cycles of each
   other, and at the end of an exit ``phy_pm_ack`` reports PM_ACTIVE at the two
-  ends within 128 cycles of each other. The receive time-out (Sequence
-  numbers, acknowledgements and replay) counts from these points, and its
-  shortest value (256 cycles, at ``REPLAY_LIMIT`` = 0) leaves room for this
-  skew and a PHY latency of up to 24 cycles.
+  ends within 128 cycles of each other. A link whose ``phy_link_up`` stays
+  high through a platform reset starts at each end when that end leaves the
+  reset (Reset). The receive time-out (Sequence numbers, acknowledgements and
+  replay) counts from these points, and its shortest value (256 cycles, at
+  ``REPLAY_LIMIT`` = 0) leaves room for this skew and a PHY latency of up to
+  24 cycles.
+* ``phy_pm_ack`` reports the entry into standby or sleep at the two ends
+  within 128 cycles of each other, unless ``phy_wake`` reaches the later end
+  first, and ``phy_wake`` rises only once the PHY has entered the state.
+  Until its own acknowledgement an end still sends idle and link flits, and
+  the PHY drops them.
+* An exit ends within 4,096 cycles of the first request for PM_ACTIVE, with
+  ``phy_pm_ack`` reporting PM_ACTIVE at both ends, or the PHY lowers
+  ``phy_link_up`` at every end whose exit it cannot finish. The bridge waits
+  for the exit with no time-out of its own and holds its receive time-out
+  meanwhile, so a far end lost in standby or sleep is seen only through this
+  rule.
 
 APB, interrupt and retention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -700,9 +713,12 @@ error:
 * The receive time-out. When no flit with a good CRC has arrived for
   (``REPLAY_LIMIT`` + 2) x 128 cycles (1,280 at the default), the receiver
   raises the error. The count runs while the link is up, not fatal and not
-  isolated, and stays at zero from the cycle in which ``phy_pm_ack`` reports
-  the entry into standby or sleep to the cycle in which it reports the end of
-  the exit.
+  isolated. It stays at zero from the entry into standby or sleep, or from an
+  exit begun before the entry's acknowledgement, to the end of the exit. The
+  entry is the cycle in which ``phy_pm_ack`` reports it. An exit begins before
+  the acknowledgement when a committed end sees ``phy_wake`` first, and the
+  count stays at zero from that cycle. The exit ends in the cycle in which
+  ``phy_pm_ack`` reports PM_ACTIVE.
 
 The error is ERR_REPLAY_LIMIT, because ``phy_link_up`` has not fallen and
 both limits scale with ``REPLAY_LIMIT``. A live peer sends a flit in every
@@ -1300,7 +1316,8 @@ A few cases fall outside these assumptions and have their own rule:
   ``REPLAY_LIMIT`` = 8, and its requests then drain within ``Tdrain``. The
   receive time-out alone meets this, within (``REPLAY_LIMIT`` + 2) x 128 + L +
   16 cycles of the error. If the link is in standby or sleep at the error, both
-  bounds run from the end of the next exit.
+  bounds run from the end of the next exit. The PHY ends that exit within 4,096
+  cycles or lowers ``phy_link_up`` (PHY parallel interface).
 * A request open at a reset of its bridge is ended by the reset. Its
   requester's socket completes it as described in the section on isolation.
 * A request that was open while an agent held its answers, or the fabric its
@@ -1457,7 +1474,10 @@ A few rules settle races in the handshake:
 Because both replay buffers are empty at the commit point, a replay that a
 receiver still awaits then can only follow a dropped idle or link flit, and it
 is cleared on entry. A flit that fails its check after the entry, up to the end
-of the exit, was sent before the entry and requests no replay.
+of the exit, was sent before the entry and requests no replay. A committed end
+that sees ``phy_wake`` before its own ``phy_pm_ack`` has reported the entry
+starts the exit at once and counts that cycle as its entry, because
+``phy_wake`` comes only once the PHY has entered.
 
 A new request or snoop that needs the link, or ``phy_wake``, starts an exit. The
 bridge sets ``phy_pm_req`` to PM_ACTIVE, the PHY raises ``phy_wake`` at the far
@@ -1504,7 +1524,9 @@ The bridge has one clock domain and one synchronous active-low reset,
 apart:
 
 * A platform reset (``rst_platform`` = 1) resets every socket together and
-  clears isolation.
+  clears isolation. The sockets leave it within 128 cycles of each other, the
+  same cycle in the testbenches, because a link whose ``phy_link_up`` stays
+  high through the reset starts its receive time-out as each end leaves it.
 * A bridge-only reset (``rst_platform`` = 0) resets the bridge while the rest of
   its socket keeps running. The bridge comes up isolated and stays so until a
   platform reset.

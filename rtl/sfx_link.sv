@@ -174,6 +174,8 @@ module sfx_link
   logic pm_tx_on;  // the PHY carries flits
   logic pm_seq_stop;  // no new sequenced flit
   logic pm_entry;  // the PHY has just entered standby or sleep
+  logic pm_early_exit;  // exit begun before this end's entry acknowledgement
+  logic pm_down_start;
   logic pm_down;  // the PHY entered and the exit has not ended
   logic pm_low;
 
@@ -609,7 +611,7 @@ module sfx_link
         answer_send    <= 1'b1;
         answer_ctl_q   <= answer_ctl;
         answer_state_q <= answer_state;
-      end else if (answer_sent || pm_entry) begin
+      end else if (answer_sent || pm_down_start) begin
         answer_send <= 1'b0;
       end
     end
@@ -646,17 +648,24 @@ module sfx_link
   assign own_sent = pm_flit_sent && !answer_send;
 
   // LOW POWER PERIOD
+  // phy_wake comes only once the PHY has entered, so a committed end that
+  // sees it before its own acknowledgement is in the same exit as its peer.
+  // It is treated as entered, so that the receive time-out does not run
+  // through an exit in which neither transmitter sends.
+  assign pm_early_exit = pm_fsm == PM_ST_COMMIT && phy_wake;
+  assign pm_down_start = pm_entry || pm_early_exit;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pm_down <= 1'b0;
-    end else if (pm_entry) begin
+    end else if (pm_down_start) begin
       pm_down <= 1'b1;
     end else if (pm_fsm == PM_ST_WAKE && ack_ok) begin
       pm_down <= 1'b0;
     end
   end
 
-  assign pm_low = pm_entry || pm_down;
+  assign pm_low = pm_down_start || pm_down;
 
   assign pm_tx_on = pm_fsm == PM_ST_ACTIVE || pm_fsm == PM_ST_REQUEST ||
       pm_fsm == PM_ST_WITHDRAW || pm_fsm == PM_ST_COMMIT;

@@ -513,13 +513,18 @@ module tb_link;
   logic residency_on = 1'b0;
   logic after_entry = 1'b0;  // from an entry to the start of the next one
   longint exit_end_cycle = -1;  // last cycle of the latest exit
+  int sleep_exit_time = SLEEP_EXIT;
+  int ack_skew = 0;  // side 1 sees the entry acknowledgement this many cycles late
+  int low_cycles = 0;  // cycles since the PHY reached standby or sleep
+  logic [SIDES-1:0] entry_ack_held;
+  int held_flits = 0;  // flits side 1 sent while its entry acknowledgement was held
 
   function automatic int entry_time(pm_state_e target);
     return target == PM_SLEEP ? SLEEP_ENTRY : STANDBY_ENTRY;
   endfunction
 
   function automatic int exit_time(pm_state_e target);
-    return target == PM_SLEEP ? SLEEP_EXIT : STANDBY_EXIT;
+    return target == PM_SLEEP ? sleep_exit_time : STANDBY_EXIT;
   endfunction
 
   always @(posedge clk) begin
@@ -564,14 +569,19 @@ module tb_link;
         end
       endcase
       if (residency_on && phy_pm_ack[0]) pm_cycles[phy_pm_req[0]]++;
+      low_cycles <= phy_state == PHY_LOW ? low_cycles + 1 : 0;
     end
   end
 
+  // The two ends of a real PHY see the entry in different cycles. Until its
+  // own acknowledgement an end still sends idle and link flits, which the PHY
+  // drops because its lanes are off.
   always_comb begin
     lanes_on = phy_state == PHY_ACTIVE || phy_state == PHY_ENTER;
     for (int s = 0; s < SIDES; s++) begin
+      entry_ack_held[s] = s == 1 && phy_state == PHY_LOW && low_cycles < ack_skew;
       phy_pm_ack[s] = (phy_state == PHY_ACTIVE && phy_pm_req[s] == PM_ACTIVE) ||
-          (phy_state == PHY_LOW && phy_pm_req[s] == phy_target);
+          (phy_state == PHY_LOW && phy_pm_req[s] == phy_target && !entry_ack_held[s]);
       phy_wake[s] = (phy_state == PHY_LOW || phy_state == PHY_EXIT) &&
           phy_pm_req[s] != PM_ACTIVE && phy_pm_req[1-s] == PM_ACTIVE;
     end
@@ -619,7 +629,13 @@ module tb_link;
         dropped[s]++;
       end
       if (rst_n && phy_tx_valid[s] && !lanes_on) begin
-        fail($sformatf("side %0d: flit offered while the PHY is in standby or sleep", s));
+        if (!(entry_ack_held[s] && phy_pm_req[s] == phy_target)) begin
+          fail($sformatf("side %0d: flit offered while the PHY is in standby or sleep", s));
+        end else if (flit.trailer.kind == FLIT_CONTROL || flit.trailer.kind == FLIT_DATA) begin
+          fail($sformatf("side %0d: sequenced flit offered while committed", s));
+        end else begin
+          held_flits++;
+        end
       end
       if (valid && lose_all_from[s] >= 0 && cycle >= lose_all_from[s]) begin
         valid = 1'b0;
@@ -1895,6 +1911,52 @@ module tb_link;
     end
   endfunction
 
+  // Side 0 gets an RSP while both ends are committed to sleep, so it exits
+  // right after its own entry acknowledgement. With ack_skew set, side 1 sees
+  // phy_wake before its acknowledgement and goes from the commit straight to
+  // the exit. Neither end may time out during the exit.
+  task automatic test_pm_ack_skew();
+    longint low_at;
+    longint side1_acked_at;
+    longint side1_exit_at;
+    int waited;
+    reset_dut();
+
+    waited = 0;
+    while (!(phy_state == PHY_ENTER && phy_target == PM_SLEEP)) begin
+      @(posedge clk);
+      if (++waited > 5000) begin
+        fail("no sleep entry");
+        return;
+      end
+    end
+    queue_hdr(0, VC_RSP, random_msg(VC_RSP, 1'b0));
+    traffic_on = 1'b1;
+    wait_phy(PHY_LOW, PM_SLEEP, SLEEP_ENTRY + 4, "sleep entry with work queued");
+    low_at = cycle;
+
+    // side 1's view of the entry at its own ports
+    side1_acked_at = -1;
+    side1_exit_at = -1;
+    while (side1_exit_at < 0 && cycle - low_at < 1000) begin
+      if (phy_pm_req[1] == PM_SLEEP && phy_pm_ack[1] && side1_acked_at < 0) side1_acked_at = cycle;
+      @(posedge clk);
+      if (phy_pm_req[1] == PM_ACTIVE) side1_exit_at = cycle;
+    end
+    $display("PHY low at %0d, side 1 acknowledged at %0d, requested active at %0d, %0d flits dropped",
+             low_at, side1_acked_at, side1_exit_at, held_flits);
+    if (side1_exit_at < 0) fail("side 1 did not start an exit");
+    if (ack_skew > 0 && side1_acked_at >= 0) fail("side 1 saw its entry acknowledgement");
+    if (ack_skew > 0 && held_flits == 0) fail("side 1 sent nothing before its acknowledgement");
+    if (ack_skew == 0 && side1_acked_at < 0) fail("side 1 never saw its entry acknowledgement");
+
+    drain(sleep_exit_time + 2000);
+    if (exit_end_cycle <= low_at) fail("the exit did not end");
+    $display("exit ended at %0d, %0d cycles after the entry", exit_end_cycle,
+             exit_end_cycle - low_at);
+    final_checks();
+  endtask
+
   // Idle entry to standby, promotion to sleep, exits by traffic from either
   // side, and CTRL.pm_enable cleared while asleep.
   task automatic test_pm_enter_exit();
@@ -3045,6 +3107,8 @@ module tb_link;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("pm=%d", pm_on));
     void'($value$plusargs("standby_idle=%d", standby_idle_cfg));
+    void'($value$plusargs("ack_skew=%d", ack_skew));
+    void'($value$plusargs("sleep_exit=%d", sleep_exit_time));
     void'($value$plusargs("sleep_idle=%d", sleep_idle_cfg));
     debug = $test$plusargs("debug");
     if (latency < 1 || latency > LATENCY_MAX) $fatal(1, "latency %0d out of range", latency);
@@ -3102,6 +3166,7 @@ module tb_link;
       "pm_link_fall_entry": test_pm_link_fall_entry();
       "pm_withdraw_confirm", "pm_withdraw_confirm_l5": test_pm_withdraw_confirm();
       "pm_withdraw_answer", "pm_withdraw_answer_l9": test_pm_withdraw_answer();
+      "pm_ack_skew_zero", "pm_ack_skew_l0", "pm_ack_skew_x1500": test_pm_ack_skew();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish();

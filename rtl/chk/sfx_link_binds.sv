@@ -9,6 +9,7 @@ bind sfx_link sfx_link_chk u_link_chk (
     .phy_pm_ack    (phy_pm_ack),
     .pm_fsm        (pm_fsm),
     .pm_entry      (pm_entry),
+    .pm_early_exit (pm_early_exit),
     .pm_tx_on      (pm_tx_on),
     .pm_seq_stop   (pm_seq_stop),
     .seq_sent      (seq_sent),

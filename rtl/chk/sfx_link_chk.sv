@@ -11,6 +11,7 @@ module sfx_link_chk
     input logic            phy_pm_ack,
     input logic      [2:0] pm_fsm,
     input logic            pm_entry,
+    input logic            pm_early_exit,
     input logic            pm_tx_on,
     input logic            pm_seq_stop,
     input logic            seq_sent,
@@ -53,6 +54,8 @@ module sfx_link_chk
   // DR-4: nothing can need a replay once the PHY has entered
   a_replay_empty_at_entry :
   assert property (@(posedge clk) disable iff (!rst_n) pm_entry |-> replay_empty);
+  a_replay_empty_at_early_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) pm_early_exit |-> replay_empty);
 
   // SEQUENCED FLITS STOP DURING THE HANDSHAKE
   a_no_sequenced_in_handshake :
@@ -111,6 +114,8 @@ module sfx_link_chk
   cover property (@(posedge clk) disable iff (!rst_n) pm_entry && phy_pm_req == PM_STANDBY);
   c_pm_enter_sleep :
   cover property (@(posedge clk) disable iff (!rst_n) pm_entry && phy_pm_req == PM_SLEEP);
+  c_pm_early_exit :
+  cover property (@(posedge clk) disable iff (!rst_n) pm_early_exit);
   c_pm_exit_standby :
   cover property (@(posedge clk) disable iff (!rst_n) moved(
       PM_ST_WAKE, PM_ST_ACTIVE
