@@ -129,6 +129,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - The full duo synthesis (`make synth`) meets 600 MHz at WC before placement on commit f056210 (+12.5 ps), but the RTL since then (unit pipelining, rotating outbound picks, the remote snoop hold, the owed-line compare of the eviction pool, the receiver's replay-request limit, the CompAck link hold, the allocator's retire register) has not been through a full run, and of the unit runs only the layouts of `doc/synthesis.rst` cover it. Hold at BC fails by up to 12.8 ps on 698 endpoints, every one into the write data pin of a macro, which is left to hold repair after placement. Two unit flops of constant error code bits (`u_link.err[144]`, the inbound tracker's `err[149]`) are reported unconstrained.
 - Size: 573,406 cells after technology mapping (`make synth`, f056210), 3.8 times the plan's estimate of about 150,000, and 513,475 generic cells in the last `make size` (fdae457). The payloads of the inbound request entries, the export snoop contexts and eviction entries and the pin table's slots are still in flops. Each field is read by several ports or written by two sources in one cycle, and 64-row RAMs below 4,096 bits stay in flops in the RAM wrapper, so a move needs wide merged RAMs per reading port, which has not been done.
 - The unloaded cross-socket read with the link starting in standby takes 128 cycles (`sys/lat_read`), 31 of them the PHY exit. With the link active it takes 96 cycles (`sys/lat_read_active`), which is the figure the trackers are sized on, against the plan's 86-cycle budget. The link slot efficiency at a 24-cycle PHY fell from 100.00 % to 96.82 % with the inbound tracker's registered inputs, because the CompAck table's entries live a few cycles longer.
+- The receive time-out relies on platform rules that no test checks at the ports: an exit ends within 4,096 cycles or `phy_link_up` falls, and the sockets leave a platform reset within 128 cycles of each other (Sfax-SCB interface specification, PHY parallel interface and Reset). An exit begun before the entry acknowledgement is tested only on the duo link bench (`link/pm_ack_skew_*`), because the system and quad PHY models never skew that acknowledgement, and no proof covers the receiver's time-out.
 - The drain bound of a lost link, Tdrain, counts a round of the fabric response pick for every request ahead on the line: 11,447 + 2,306 D cycles at B = 32 with only the outbound tracker sending, and 30,907 + 9,026 D with every source of the fabric port busy. It lies far above what the tests reach (`out_tracker/fair_drain` 5,474 cycles against 41,425, `out_tracker/fair_drain_deep` 16,211 against 57,567), so they would not see a drain several times slower, and it is derived by hand with no proof or model. `out_tracker/fair_drain` moved from 1,968 to 5,474 cycles with the remote snoop hold change, and the cause was not traced.
 - Link power entry: the port-rule monitors judge the handshake rules only in their own tests, because pm_credits (a side asks for entry with a credit of the link not returned), pm_withdraw, pm_hold (a sequenced flit while its LCTL_PM_REQ is out) and pm_resend still fire in some flow and random tests (`quad/upgrade_sharers`, `quad/random_power_600009`, `quad/random_power_600010`, `quad/rd_own_sharers_drop_low` and `ports_pm_race` of both benches). Each pm_credits case read so far is a REQ or SNP credit that the inbound side owes the peer. pm_withdraw may be stricter than the specification for an LCTL_PM_NAK already on its way when the peer withdrew. These were not traced. The link hold for an outbound request starts when it takes its entry, so in the few cycles between its acceptance at the fabric port and its allocation a link can still agree to an entry: `dv/sys/tb_pm_open_mon.sv`, which opens a request at its acceptance, counts 17 acknowledgements and 15 requests 0 to 9 cycles after an acceptance in five quad tests, and judges only the `pm_open_*` tests. The request's wake then starts the exit after the entry.
 - A read drained at a fatal link error logs no ERR_REMOTE_ERROR, which the Errors table of the specification asks for, because the outbound tracker logs it only for LRSP_ERR_COMP (`sys/far_silent_drain_log` and `quad/far_silent_drain_log`, known; `far_fatal` shows the same).
