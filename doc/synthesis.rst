@@ -169,8 +169,8 @@ eight FIFO macros overflows at 40 %. Every other unit takes 40 %.
 config                  layout size                                     cells    commit
 ======================  ==============================================  =======  =======
 ``sfx_link_crc16``      full                                            1,063    ed42c6b
-``sfx_phy_beat``        full                                            1,508    df95dda
-``sfx_power_mgr``       full, with the 16 tracker clock gates           2,465    989f308
+``sfx_phy_beat``        full                                            1,512    c4fee62
+``sfx_power_mgr``       full, with the 16 tracker clock gates           2,436    c4fee62
 ``sfx_out_alloc``       full                                            2,300    989f308
 ``sfx_link_switch``     full, three links                               7,603    b703cd4
 ``sfx_cfg``             full                                            9,581    b703cd4
@@ -428,29 +428,29 @@ area does not include the macros.
      - 0
      - ed42c6b
    * - ``sfx_phy_beat``
-     - 1,508
-     - 2,209
-     - 271.6
+     - 1,512
+     - 2,212
+     - 272.3
      - 0
-     - +477.3
-     - +574.8
-     - +43.5
-     - +38.5
+     - +427.4
+     - +553.0
+     - +55.1
+     - +42.1
      - 0
      - 0
-     - df95dda
+     - c4fee62
    * - ``sfx_power_mgr``
-     - 2,465
-     - 3,086
-     - 363.8
+     - 2,436
+     - 3,066
+     - 362.3
      - 0
-     - +306.7
-     - +323.7
-     - +4.7
-     - -0.6
+     - +281.9
+     - +321.9
+     - +7.7
+     - +1.1
      - 0
      - 0
-     - 989f308
+     - c4fee62
    * - ``sfx_out_alloc``
      - 2,300
      - 2,908
