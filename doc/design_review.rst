@@ -457,7 +457,8 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        specification, Sequence numbers, acknowledgements and replay).
      - ``link/replay_await_limit``, ``link/replay_await_limit_l3``,
        ``link/replay_await_quiet``, ``link/far_silent*``,
-       ``link/far_link_fall*``, ``sys/far_fatal``, ``quad/far_fatal``
+       ``link/far_link_fall*``, ``sys/far_fatal``, ``quad/far_fatal``,
+       ``sys/far_silent``, ``quad/far_silent``
      - pass
    * - RR-25
      - Quad: the testbench fabric kept combined snoop answers and writeback
@@ -587,3 +588,34 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        ``link/pm_ack_skew_zero``
      - pass in the link bench, and the exit time and reset rules have no
        test
+   * - RR-33
+     - Quad beat adapter: a beat 1 that arrived in the cycle of the entry
+       acknowledgement, with its beat 0 taken in the cycle before, still
+       completed a flit, so a corrupted flit was counted in CRC_COUNT and a
+       good handshake flit could be acted on after the entry.
+     - minor
+     - The adapter drops every beat from the acknowledgement on, that cycle
+       included, up to the first cycle without a valid beat.
+     - ``phy_beat/ack_with_beat1``, ``phy_beat/ack_with_beat1_l2``,
+       ``phy_beat/ack_with_beat0``, ``phy_beat/ack_without_beat``,
+       ``quad/pm_entry_beat``
+     - pass
+   * - RR-34
+     - Quad: the bridge asked for standby while outbound reads still waited
+       for the fabric data port and their CompAcks, because a read whose data
+       has come has its link credit back while it still owes its CompAck
+       over the link. An export snoop or eviction that waits for a holder's
+       answer can likewise hold no credit, because the holder returns the
+       snoop credit when its entry frees, ahead of an answer still queued for
+       an RSP or DAT credit.
+     - major
+     - The outbound tracker flags each home socket with an entry that is not
+       free, the export snoop engine each holder socket that owes an answer,
+       and the power manager holds the link to those sockets.
+     - ``quad/pm_open_reads``, ``sys/pm_open_reads``,
+       ``out_tracker/home_busy_ack_wait``, and for snoops and evictions
+       ``inbound/random_s4_snoop_delay``
+     - pass. The hold starts at allocation, a few cycles after the request's
+       acceptance at the fabric port, see the README. ``sys/pm_open_snoops``
+       and ``quad/pm_open_snoops`` pass without the snoop hold, so no system
+       test reaches that window
