@@ -507,15 +507,15 @@ out with its group clock gates driving entry flops. It took 1 h 52 min and
 17.4 GB at its peak in detailed routing, and the link transmitter took 41 min
 and 7.6 GB.
 
-The power manager misses hold at BC by 0.6 ps on 14 of its 16 gated clock
-outputs (``ot_group_clk``, ``it_group_clk``). The output budget (a minimum
-delay of -10 ps from the clock arrival at a unit flop) asks each of them to
-leave the unit at least 10 ps after the clock reaches the unit's flops, and
-the clock gate's output leaves 9.4 ps after. In the bridge these clocks drive
-the tracker entry flops and are balanced with the rest of the tree by clock
-tree synthesis, and in the tracker tops the gates drive their own flops. The
-check is kept, because every port takes a minimum and a maximum delay, and
-no RTL change reaches it.
+The power manager meets hold at BC by 1.1 ps on ``ot_group_clk[3]``, one of
+its 16 gated clock outputs (``ot_group_clk``, ``it_group_clk``). The output
+budget (a minimum delay of -10 ps from the clock arrival at a unit flop) asks
+each of them to leave the unit at least 10 ps after the clock reaches the
+unit's flops, and a clock gate's output leaves about that much after, so the
+margin depends on placement: the run of commit 989f308, with the same
+constraint, missed it by 0.6 ps on 14 of them. In the bridge these clocks
+drive the tracker entry flops and are balanced with the rest of the tree by
+clock tree synthesis, and in the tracker tops the gates drive their own flops.
 
 The link switch has no routed result. After global routing, with estimated
 parasitics, it missed setup at WC by 69.2 ps on 781 endpoints, mostly wire

@@ -39,8 +39,8 @@ module sfx_power_mgr
     input logic    [MAX_SOCKETS-1:0] ack_wait = '0,           // CompAck awaited from a socket
 
     // OUTBOUND AND EXPORT SNOOP WAITS
-    input logic [MAX_SOCKETS-1:0] home_busy = '0,    // outbound entry open toward a home
-    input logic [MAX_SOCKETS-1:0] answer_owed = '0,  // snoop answer owed by a holder
+    input logic [MAX_SOCKETS-1:0] home_busy = '0,   // outbound entry open toward a home
+    input logic [MAX_SOCKETS-1:0] answer_owed = '0, // snoop answer owed by a holder
 
     output logic [LINKS-1:0] link_hold,  // entries wait on the link
     output logic [LINKS-1:0] link_wake,  // work for the link is on its way
