@@ -177,7 +177,7 @@ config                  layout size                                     cells   
 ``sfx_link_tx``         full, with the 5 replay buffer macros           19,452   80507a6
 ``sfx_link_rx``         full                                            31,278   80507a6
 ``sfx_fabric_port``     full, with the 8 FIFO macros                    40,224   be767b6
-``sfx_out_tracker``     8 entries (``ENTRIES``), one per group, with    51,909   80507a6
+``sfx_out_tracker``     8 entries (``ENTRIES``), one per group, with    51,991   ea37a61
                         the 8 group clock gates
 ``sfx_sharer_filter``   full, with the 16 way macros                    50,092   62fa61b
 ``sfx_in_tracker``      8 request entries, 8 CompAck slots, 16 remote   80,102   80507a6
@@ -488,23 +488,24 @@ area does not include the macros.
      - 0
      - 80507a6
    * - ``sfx_out_tracker``
-     - 51,909
-     - 52,456
-     - 7,440.9
+     - 51,991
+     - 52,450
+     - 7,427.9
      - 0
-     - +110.5
-     - +395.1
-     - +33.3
-     - +23.9
+     - +94.4
+     - +392.4
+     - +33.1
+     - +23.7
      - 0
      - 0
-     - 80507a6
+     - ea37a61
 
 Every unit in the table passes except the power manager. The CRC tree has no
 clock and is timed port to port against the virtual clock, so its figures
 come from the port budgets alone. The outbound tracker is the one unit laid
-out with its group clock gates driving entry flops. It took 1 h 52 min and
-17.4 GB at its peak in detailed routing, and the link transmitter took 41 min
+out with its group clock gates driving entry flops. Its run took 2 h 11 min,
+18 min of it held behind another unit's detailed routing, and 17.2 GB at its
+peak in detailed routing, and the link transmitter took 41 min
 and 7.6 GB.
 
 The power manager meets hold at BC by 1.1 ps on ``ot_group_clk[3]``, one of
