@@ -220,8 +220,10 @@ proof took 91 to 130 s, the credit proof 46 to 104 s, the outbound proof 50
 to 59 s and the fabric port proof 34 to 53 s. The cover task took 46 s and
 121 s in two runs. On commit ef8326d, on an otherwise idle machine, the order,
 credit, replay limit and fabric port proofs took 6 to 17 s, but the outbound
-proof took 252 s of its 300 s limit, and 164 s on commit 4a2c8c9 beside two
-layout runs. Its harness holds the six rotating pick pointers and the remote
+proof took 252 s of its 300 s limit, 164 s on commit 4a2c8c9 beside two
+layout runs and 212 s on commit 8336c88 beside one. One run on the same
+harness beside tests and layouts, at a load average of about 15, ran out its
+300 s. Its harness holds the six rotating pick pointers and the remote
 snoop hold state of the outbound tracker, so it needs a smaller harness or
 depth before the tracker grows again.
 

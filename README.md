@@ -65,7 +65,7 @@ make lint elab test formal mutants
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI): `synth` the full duo build, `pnr` every unit config through layout, larger units at the reduced sizes of `doc/synthesis.rst`, timed for setup and hold at WC and BC |
 
-A clean-clone `.ci/run` of commit ef8326d with an empty HOME ran lint, elab, test, formal and mutants in 35 minutes on an 8-core machine with nothing else running. 323 tests passed and 3 listed known tests failed (`out_tracker/skew_16_quantum_64`, `out_tracker/fair_drain`, `out_tracker/fair_drain_deep`), every proof passed with every planted fault caught, and 28 of the 30 mutants were killed or waived, with the 2 listed survivors.
+A clean-clone `.ci/run` of commit 8336c88 with an empty HOME ran lint, elab, test, formal and mutants in 44 minutes with `JOBS=4` on an 8-core machine that also ran one unit layout. 352 tests passed and 3 listed known tests failed (`out_tracker/skew_16_quantum_64`, `sys/far_silent_drain_log`, `quad/far_silent_drain_log`), every proof passed with every planted fault caught, and 28 of the 30 mutants were killed or waived, with the 2 listed survivors.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
@@ -83,7 +83,7 @@ Built, wired into the duo top level and exercised at the top level:
 - isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops. An export snoop or eviction keeps one owed-answer bit per holder socket, so a fallen link ends the wait for that holder alone;
 - entry and set counts as parameters of the units and the bridge core (`OUTBOUND_ENTRIES`, `INBOUND_ENTRIES`, `COMPACK_SLOTS`, `REMOTE_SNOOP_ENTRIES`, `FOREIGN_ENTRIES`, `EVICTION_ENTRIES`, `FILTER_SET_COUNT`). The defaults are the only shipped sizes; `filter/small_sets` runs the filter at 16 sets.
 
-The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes the 55 tests of its system testbench, described below.
+The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes 59 of the 60 tests of its system testbench, described below, and the sixtieth is a listed known issue.
 
 The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset, and another times every request against the completion bound of the specification for the run's traffic, with assertions that the testbench agents keep the fair backpressure that the bound assumes. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples (the sixth, which needs three requesting sockets, runs on the quad bench) and the owed-WbCancel case of the protocol model, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a fatal link error from the replay limit with `phy_link_up` still high, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements. Port-rule monitors check the fields of every fabric and link message and the link power handshake against the specification, and the `ports_*` tests reach each rule. Stress tests run reads and drains under one fabric egress credit returned B cycles after each use (`out_data_fair`, `drain_fair`), a writeback crossing a remote snoop queued for the fabric snoop port (`rsnp_wb_cross_m`, `rsnp_wb_cross_o`) a far end failing at its replay limit (`far_fatal`), a far end falling silent with `phy_link_up` high (`far_silent`), and a power-state entry requested while reads are open (`pm_open_reads`, `pm_open_snoops`), which `dv/sys/tb_pm_open_mon.sv` judges at the link ports. The quad bench also drops a beat that arrives with the entry acknowledgement (`pm_entry_beat`).
 
@@ -106,16 +106,16 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | the same read with the link kept active | about 96 cycles (plan) | 96 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
 | protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions (four reads), with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7, quad 3 addresses with every eviction entry held for an owed WbCancel | no violation or deadlock | pass in 14.6 s, 8.2 s, 8.7 s, 21.8 s, 41.5 s, 272.2 s, 137.3 s, 44.5 s, 84.5 s and 44.2 s, on a machine at a load of 10 to 25; the owed-cancel configuration without the specification's rule reports the deadlock, as it must | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
-| link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 17 s, credit at depth 14 in 11 s, replay limit at depth 21 in 13 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit ef8326d | `make formal` |
-| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 164 s of its 300 s limit, planted fault caught, on commit 4a2c8c9 (252 s on ef8326d) | `make formal` |
-| fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 6 s, planted fault caught, on commit ef8326d | `make formal` |
+| link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 13 s, credit at depth 14 in 12 s, replay limit at depth 21 in 11 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit 8336c88 | `make formal` |
+| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 212 s of its 300 s limit, planted fault caught, on commit 8336c88 (164 s on 4a2c8c9, 252 s on ef8326d) | `make formal` |
+| fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 7 s, planted fault caught, on commit 8336c88 | `make formal` |
 | line and branch coverage of `rtl/` and the cover points of the bound checkers | at least 90 % per unit and for the block, every cover point hit | partial run only: the unit benches and 25 of the duo system tests gave 98.3 % of lines and 97.3 % of branches for the block, every unit above 96 %, with 3 cover points not hit; the quad benches and the other system tests were not run | `make coverage` |
 | unit layout at 600 MHz, setup and hold at WC and BC | every net routed, no DRC, no negative slack | pass: CRC tree, beat adapter, outbound allocator (WC setup +28.0 ps), configuration block, link transmitter with its 5 replay macros (BC hold +7.4 ps), outbound tracker at 8 entries with its 8 group clock gates (WC setup +110.5 ps, BC hold +23.9 ps); fail: power manager, BC hold -0.6 ps on its gated clock outputs; link switch not routed; link receiver and fabric port not finished; filter, inbound tracker, export snoop engine and quad link not run (`doc/synthesis.rst`) | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 513,475 cells, 67,950 flops, 41,696 flop-array bits on commit fdae457 (499,547 cells on 663e677, before the pipeline registers of this round) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 3 h 1 min on a shared machine: 573,406 cells, 133,909.5 um², WC setup +12.5 ps with no failing endpoint, BC hold -12.8 ps (698 endpoints, all into macro data pins), on commit f056210, before the pipelining of this round | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | every unit passes: inbound tracker +115.8 ps, export snoop engine +98.4 ps, outbound tracker +160.1 ps, sharer filter +57.0 ps, fabric port +296.5 ps, link transmitter +119.5 ps, link receiver +509.0 ps, power manager +280.8 ps, configuration block +277.9 ps, quad link +400.9 ps, link switch with three links +223.5 ps, beat adapter +513.4 ps; hold at BC fails only into macro data pins (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
 | completion bound, every request of every system test | within the specification's bound for the run's traffic | no request past its bound; the longest seen is 11,340 cycles (an upgrade in `sys/snoop_cross_upgrade`, bound 230,584) on commit 4657bb4; a random quad run's bound is about 196 million cycles, so the 200,000-cycle hang watchdog still ends a hung random test first | `make test`, every test of `dv/sys` and `dv/quad` |
-| quad build, four bridges, system tests | every test passes | 55 of 55, and `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
+| quad build, four bridges, system tests | every test passes | 59 of 60 with `quad/far_silent_drain_log` listed known, and `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
 | random soak, new seeds, 50,000 cycles and more per run | every run passes | 295 of 300 on commit 501058a (200 of 200 duo, 95 of 100 quad) in 2 h 35 min on 3 jobs, seeds from 920001; the 5 quad failures were the testbench fabric holding an agent's answer past B (RR-25), fixed in the fabric model, and their seeds are listed tests | `make soak` |
 | deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42) that need a stronger test, on commit ef8326d | `make mutants` |
 
@@ -135,7 +135,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - A read drained at a fatal link error logs no ERR_REMOTE_ERROR, which the Errors table of the specification asks for, because the outbound tracker logs it only for LRSP_ERR_COMP (`sys/far_silent_drain_log` and `quad/far_silent_drain_log`, known; `far_fatal` shows the same).
 - The completion bound of the specification under fair backpressure alone is 16.9 million cycles on duo and 464 million on quad at full load, because pool waits nest. It is checked for every request of the system tests against the traffic of each run, but for the random tests it lies far above what they reach, and the 200,000-cycle hang watchdog ends a hung random test first. On quad it is too loose to see a starved read, so `quad/out_data_fair` checks a bound of its own. The derivation is by hand and has no proof or model behind it.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.0955. The register default is 1.
-- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 252 s of its 300 s limit on commit ef8326d and 164 s on 4a2c8c9 (19 s on 606ce0b), because its harness holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit and its receive time-out lie beyond the depth of the link proofs.
+- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 252 s of its 300 s limit on commit ef8326d, 164 s on 4a2c8c9 and 212 s on 8336c88 (19 s on 606ce0b), and on this RTL one run beside tests and layouts at a load average of about 15 ran out its 300 s, because its harness holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit and its receive time-out lie beyond the depth of the link proofs.
 - `make coverage` is outside CI and has not run in full: a partial run left three cover points of the bound checkers never hit (a committed responder backing out of power entry, a replay starting during power entry, and the quad same-line requests from two sockets in one cycle, whose quad tests were not in that run).
 - Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), `quad-2addr` leaves out RdShared, and `quad-2addr-evict` stops after four reads, each to fit the five-minute limit. `quad-3addr-held` has one eviction entry and RdOwn only, and the fabric's writeback credits are not modelled. `quad-2addr-wb` took 272 s of the 300 s limit on a loaded machine. The model's remote snoop answers after its combined response, as the RTL now does, and the case where the broadcast returns dirty data while a writeback's data is held is exercised only by the inbound unit bench.
 - The random soak (`make soak`, 200 duo and 100 quad runs) ran on commit 501058a, before the fixes of this round, and has not run on the RTL of this round. Its five failing quad seeds were the testbench fabric fault of RR-25 and are listed tests now.
