@@ -175,7 +175,7 @@ config                  layout size                                     cells   
 ``sfx_link_switch``     full, three links                               7,603    b703cd4
 ``sfx_cfg``             full                                            9,581    b703cd4
 ``sfx_link_tx``         full, with the 5 replay buffer macros           19,452   80507a6
-``sfx_link_rx``         full                                            31,278   80507a6
+``sfx_link_rx``         full                                            31,009   61d6d13
 ``sfx_fabric_port``     full, with the 8 FIFO macros                    40,224   be767b6
 ``sfx_out_tracker``     8 entries (``ENTRIES``), one per group, with    51,991   ea37a61
                         the 8 group clock gates
@@ -487,6 +487,18 @@ area does not include the macros.
      - 0
      - 0
      - 80507a6
+   * - ``sfx_link_rx``
+     - 31,009
+     - 31,046
+     - 4,522.0
+     - 8
+     - +78.9
+     - +397.0
+     - +16.5
+     - +13.0
+     - 0
+     - 0
+     - 61d6d13
    * - ``sfx_out_tracker``
      - 51,991
      - 52,450
@@ -500,7 +512,7 @@ area does not include the macros.
      - 0
      - ea37a61
 
-Every unit in the table passes except the power manager. The CRC tree has no
+Every unit in the table passes. The CRC tree has no
 clock and is timed port to port against the virtual clock, so its figures
 come from the port budgets alone. The outbound tracker is the one unit laid
 out with its group clock gates driving entry flops. Its run took 2 h 11 min,
@@ -525,13 +537,17 @@ between the pins spread around its die (worst ``rx_dat_valid[1]`` to
 they need registers before the unit can pass. The runs that reached detailed
 routing were stopped for memory, because other layouts shared the machine.
 
-Two more units have no finished layout. The link receiver's detailed routing
-was ended when the machine ran out of memory, in the router's third pass
-with 1,192 violations left (80507a6). After global routing, in the flow's
-own report with estimated parasitics, it had setup +118.9 ps and no hold
-violation. The fabric port at 30 % utilization routes globally with no
-overflow, with setup +19.4 ps and no hold violation in the same report
-(be767b6), and its detailed routing had not finished.
+The link receiver takes a hold repair margin of 10 ps in its config. In its
+run with no margin (commit 3e14345, the same RTL) three address pins of the
+response queue's macros came out of routing 1.0 ps short at BC, because the
+repair works on estimated parasitics. Its run with the margin took 2 h 30 min,
+62 min of it held behind the outbound tracker's detailed routing, and 11.4 GB
+at its peak.
+
+The fabric port has no finished layout. At 30 % utilization it routes
+globally with no overflow, with setup +19.4 ps and no hold violation in the
+flow's own report with estimated parasitics (be767b6), and its detailed
+routing had not finished.
 
 The macro Liberty views have one corner, so they ask for 50 ps of hold at BC
 as at WC, and the clock tree synthesis builds a separate tree for the macros,
