@@ -320,7 +320,7 @@ module sfx_bridge
 
   // error events, one element per event a unit can report in a cycle
   localparam int FP_ERR_EVENTS = 2;  // request decode, dropped data beat
-  localparam int OT_ERR_EVENTS = 5;
+  localparam int OT_ERR_EVENTS = 6;
   localparam int IT_ERR_EVENTS = 6;
   localparam int XS_ERR_EVENTS = 5;
   localparam int FILTER_ERR_EVENTS = 3;

@@ -38,14 +38,16 @@ module sfx_out_datapath
     output logic wb_pop_cancel,
 
     // ENGINE EVENTS
-    output logic                     fab_dat_done_valid,
-    output out_index_t               fab_dat_done_entry,
-    output logic                     link_dat_done_valid,
-    output out_index_t               link_dat_done_entry,
-    output logic                     link_dat_done_snoop,
-    output logic                     fab_dat_ending,
-    output logic                     link_dat_ending,
-    output logic       [ENTRIES-1:0] link_hold,
+    output logic fab_dat_done_valid,
+    output out_index_t fab_dat_done_entry,
+    output logic fab_dat_done_drained,  // the line was drained at a fatal link error
+    output line_addr_t fab_dat_done_addr,
+    output logic link_dat_done_valid,
+    output out_index_t link_dat_done_entry,
+    output logic link_dat_done_snoop,
+    output logic fab_dat_ending,
+    output logic link_dat_ending,
+    output logic [ENTRIES-1:0] link_hold,
 
     // TAG RAMS, READ AT THE PICK
     output logic           tag_read,
@@ -90,6 +92,7 @@ module sfx_out_datapath
   out_index_t fab_entry;
   logic fab_beat;
   logic fab_no_read;
+  logic fab_drained;
   fab_dat_t fab_header;
   fab_dat_t fab_pick_header;
   out_index_t fab_pick_entry;
@@ -244,16 +247,20 @@ module sfx_out_datapath
 
   assign fab_dat_done_valid = fab_last;
   assign fab_dat_done_entry = fab_entry;
+  assign fab_dat_done_drained = fab_drained;
+  assign fab_dat_done_addr = fab_header.addr;
   assign fab_dat_ending = fab_busy && fab_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fab_busy <= 1'b0;
-      fab_beat <= 1'b0;
+      fab_busy    <= 1'b0;
+      fab_beat    <= 1'b0;
+      fab_drained <= 1'b0;
     end else begin
       if (fab_pick) begin
-        fab_busy <= 1'b1;
-        fab_beat <= 1'b0;
+        fab_busy    <= 1'b1;
+        fab_beat    <= 1'b0;
+        fab_drained <= !fab_direct && ctrl_q[fab_pick_entry].drained;
       end else if (fab_last) begin
         fab_busy <= 1'b0;
       end else if (fab_go) begin

@@ -34,8 +34,8 @@ module sfx_out_entry_ctrl
     input grant_e                link_dat_grant,
 
     // CROSSING SNOOP
-    input logic       take_valid,
-    input out_index_t take_entry,
+    input logic         take_valid,
+    input out_index_t   take_entry,
     input socket_t      take_socket,
     input search_hand_e take_hand,
 
@@ -275,6 +275,7 @@ module sfx_out_entry_ctrl
           end
           OS_RD_WAIT: begin
             c.err      = 1'b1;
+            c.drained  = 1'b1;
             c.home_txn = 1'b0;
             c.state    = OS_RD_DELIVER;
           end

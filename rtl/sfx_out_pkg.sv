@@ -39,6 +39,7 @@ package sfx_out_pkg;
   typedef struct packed {
     out_state_e state;
     logic       err;            // complete with an error toward the requester
+    logic       drained;        // issued read drained at a fatal link error
     logic       home_txn;       // the home holds a transaction that expects our CompAck
     logic       drop_data;      // isolated writeback: accept the data, send nothing
     grant_e     grant;

@@ -6,7 +6,7 @@ module sfx_out_tracker
     parameter  int SOCKETS    = 2,
     parameter  int ENTRIES    = OUT_ENTRIES,  // 64 is the only shipped size
     localparam int LINKS      = SOCKETS - 1,
-    localparam int ERR_EVENTS = 5             // one per error condition
+    localparam int ERR_EVENTS = 6             // one per error condition
 ) (
     input logic clk,
     input logic rst_n,
@@ -154,6 +154,8 @@ module sfx_out_tracker
   out_index_t fab_rsp_pick_entry;
   logic fab_dat_done_valid;
   out_index_t fab_dat_done_entry;
+  logic fab_dat_done_drained;
+  line_addr_t fab_dat_done_addr;
   logic link_dat_done_valid;
   out_index_t link_dat_done_entry;
   logic link_dat_done_snoop;
@@ -611,45 +613,47 @@ module sfx_out_tracker
       .SOCKETS(SOCKETS),
       .ENTRIES(ENTRIES)
   ) u_datapath (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .info_q             (info_q),
-      .ctrl_q             (ctrl_q),
-      .dead               (dead),
-      .snoop_dead         (snoop_dead),
-      .socket_id          (cfg.socket_id),
-      .usable             (usable),
-      .link_write_valid   (link_dat_valid),
-      .link_write_entry   (link_dat_entry),
-      .link_write_beat    (link_dat_q.beat),
-      .link_write_data    (link_dat_q.data),
-      .link_write_last    (link_dat_last),
-      .link_write_grant   (line_grant),
-      .wb_push_valid      (wb_push_valid),
-      .wb_push_entry      (wb_match_index),
-      .wb_push_beat       (fab_dat_in.data.beat),
-      .wb_push_cancel     (fab_dat_in.data.op == FDAT_WB_CANCEL),
-      .wb_push_data       (fab_dat_in.data.data),
-      .wb_full            (wb_full),
-      .wb_pop_valid       (wb_pop_valid),
-      .wb_head_valid      (wb_head_valid),
-      .wb_pop_entry       (wb_pop_entry),
-      .wb_pop_beat        (wb_pop_beat),
-      .wb_pop_cancel      (wb_pop_cancel),
-      .fab_dat_done_valid (fab_dat_done_valid),
-      .fab_dat_done_entry (fab_dat_done_entry),
-      .link_dat_done_valid(link_dat_done_valid),
-      .link_dat_done_entry(link_dat_done_entry),
-      .link_dat_done_snoop(link_dat_done_snoop),
-      .fab_dat_ending     (fab_dat_ending),
-      .link_dat_ending    (link_dat_ending),
-      .link_hold          (link_hold),
-      .tag_read           (data_tag_read),
-      .tag_entry          (data_tag_entry),
-      .pull_tag           (data_pull_tag),
-      .snoop_dst          (snoop_dst),
-      .fab_dat_out        (fab_dat_out),
-      .link_dat           (link_dat)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .info_q              (info_q),
+      .ctrl_q              (ctrl_q),
+      .dead                (dead),
+      .snoop_dead          (snoop_dead),
+      .socket_id           (cfg.socket_id),
+      .usable              (usable),
+      .link_write_valid    (link_dat_valid),
+      .link_write_entry    (link_dat_entry),
+      .link_write_beat     (link_dat_q.beat),
+      .link_write_data     (link_dat_q.data),
+      .link_write_last     (link_dat_last),
+      .link_write_grant    (line_grant),
+      .wb_push_valid       (wb_push_valid),
+      .wb_push_entry       (wb_match_index),
+      .wb_push_beat        (fab_dat_in.data.beat),
+      .wb_push_cancel      (fab_dat_in.data.op == FDAT_WB_CANCEL),
+      .wb_push_data        (fab_dat_in.data.data),
+      .wb_full             (wb_full),
+      .wb_pop_valid        (wb_pop_valid),
+      .wb_head_valid       (wb_head_valid),
+      .wb_pop_entry        (wb_pop_entry),
+      .wb_pop_beat         (wb_pop_beat),
+      .wb_pop_cancel       (wb_pop_cancel),
+      .fab_dat_done_valid  (fab_dat_done_valid),
+      .fab_dat_done_entry  (fab_dat_done_entry),
+      .fab_dat_done_drained(fab_dat_done_drained),
+      .fab_dat_done_addr   (fab_dat_done_addr),
+      .link_dat_done_valid (link_dat_done_valid),
+      .link_dat_done_entry (link_dat_done_entry),
+      .link_dat_done_snoop (link_dat_done_snoop),
+      .fab_dat_ending      (fab_dat_ending),
+      .link_dat_ending     (link_dat_ending),
+      .link_hold           (link_hold),
+      .tag_read            (data_tag_read),
+      .tag_entry           (data_tag_entry),
+      .pull_tag            (data_pull_tag),
+      .snoop_dst           (snoop_dst),
+      .fab_dat_out         (fab_dat_out),
+      .link_dat            (link_dat)
   );
 
   // ---------------------------------------------------------------------------
@@ -682,17 +686,29 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // ERROR LOG
   // ---------------------------------------------------------------------------
-  assign err_event = {link_rsp_remote_error, link_dat_bad, link_rsp_bad, wb_push_bad, comp_ack_bad};
+  // A read drained at a fatal link error is logged when its poisoned line has
+  // gone to the requester, because a drain can end many reads in one cycle
+  // and the data engine delivers them one at a time.
+  assign err_event = {
+    fab_dat_done_valid && fab_dat_done_drained,
+    link_rsp_remote_error,
+    link_dat_bad,
+    link_rsp_bad,
+    wb_push_bad,
+    comp_ack_bad
+  };
   assign err_code[0] = ERR_NO_ENTRY;
   assign err_code[1] = ERR_NO_ENTRY;
   assign err_code[2] = ERR_NO_ENTRY;
   assign err_code[3] = ERR_NO_ENTRY;
   assign err_code[4] = ERR_REMOTE_ERROR;
+  assign err_code[5] = ERR_REMOTE_ERROR;
   assign err_addr[0] = fab_rsp_in.data.addr;
   assign err_addr[1] = fab_dat_in.data.addr;
   assign err_addr[2] = link_rsp_q.addr;
   assign err_addr[3] = info_q[link_dat_entry].addr;
   assign err_addr[4] = link_rsp_q.addr;
+  assign err_addr[5] = fab_dat_done_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

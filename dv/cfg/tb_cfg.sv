@@ -103,7 +103,7 @@ module tb_cfg;
   // of the outbound tracker, the inbound tracker, the export snoop engine,
   // the filter and link 0.
   localparam int FP_EVENTS = 2;
-  localparam int OT_EVENTS = 5;
+  localparam int OT_EVENTS = 6;
   localparam int IT_EVENTS = 6;
   localparam int XS_EVENTS = 5;
   localparam int FILTER_EVENTS = 3;
@@ -775,12 +775,12 @@ module tb_cfg;
   endtask
 
   // Code of each event port element as the bridge's units raise it: the
-  // outbound tracker's last condition is a remote error, the inbound
+  // outbound tracker's last two conditions are remote errors, the inbound
   // tracker's first a request for a line not homed here, and a link reports
   // the replay limit, the link going down and CRC errors in that order.
   function automatic err_code_e slot_code(int slot);
     if (slot == SLOT_FP_REQUEST) return ERR_UNMAPPED;
-    if (slot == SLOT_OT + OT_EVENTS - 1) return ERR_REMOTE_ERROR;
+    if (slot >= SLOT_OT + OT_EVENTS - 2 && slot < SLOT_IT) return ERR_REMOTE_ERROR;
     if (slot == SLOT_IT) return ERR_NOT_HOME;
     if (slot >= SLOT_LINK0) begin
       case ((slot - SLOT_LINK0) % LINK_EVENTS)
@@ -821,13 +821,13 @@ module tb_cfg;
       addr[e] = line_addr_t'({$urandom(), $urandom()});
     end
 
-    // every event port element at once: 24 events, of which the link's CRC
+    // every event port element at once: 25 events, of which the link's CRC
     // error is the only one left out of ERR_COUNT
     for (int e = 0; e < EVENTS; e++) cycle_events[e] = table_event(e, addr[e]);
     drive_cycle(cycle_events);
     repeat (3) @(negedge clk);
     check_log("all ports in one cycle");
-    check("all ports: ERR_COUNT from the table", 64'(model_count), 64'(23));
+    check("all ports: ERR_COUNT from the table", 64'(model_count), 64'(24));
     check("all ports: CRC_COUNT from the table", 64'(model_crc), 64'(1));
     check("all ports: sticky bits from the table", 64'(model_status), 64'(32'h0000_017E));
 
@@ -841,7 +841,7 @@ module tb_cfg;
     drive_cycle(cycle_events);
     repeat (3) @(negedge clk);
     check_log("fabric port request and beat");
-    check("fabric port: ERR_COUNT from the table", 64'(model_count), 64'(27));
+    check("fabric port: ERR_COUNT from the table", 64'(model_count), 64'(28));
 
     // a link error in the cycle of a unit error, and a later lower source
     apb_write(ERR_STATUS, 32'hFFFF_FFFF);
@@ -880,7 +880,7 @@ module tb_cfg;
     err_event_t cycle_events[EVENTS];
     int first_slot[6] = '{SLOT_FP_REQUEST, SLOT_OT, SLOT_IT, SLOT_XS, SLOT_FILTER, SLOT_LINK0};
     int slots[6] = '{FP_EVENTS, OT_EVENTS, IT_EVENTS, XS_EVENTS, FILTER_EVENTS, LINK_EVENTS};
-    int table_count[6] = '{2, 5, 6, 5, 3, 2};
+    int table_count[6] = '{2, 6, 6, 5, 3, 2};
     int table_crc[6] = '{0, 0, 0, 0, 0, 1};
     logic [31:0] table_bits[6] = '{32'h042, 32'h140, 32'h044, 32'h040, 32'h040, 32'h038};
     logic [31:0] count_before;
@@ -968,15 +968,15 @@ module tb_cfg;
     model_crc   = 32'hFFFF_FFFE;
     check_log("preloaded");
 
-    // ten events below the limit
+    // eleven events below the limit
     clear_events(cycle_events);
     for (int e = 0; e < OT_EVENTS; e++) cycle_events[SLOT_OT+e] = table_event(SLOT_OT + e, '0);
     for (int e = 0; e < XS_EVENTS; e++) cycle_events[SLOT_XS+e] = table_event(SLOT_XS + e, '0);
     cycle_events[SLOT_LINK0+LINK_EVENT_CRC] = table_event(SLOT_LINK0 + LINK_EVENT_CRC, '0);
     drive_cycle(cycle_events);
     repeat (3) @(negedge clk);
-    check_log("ten events and a CRC error near the limit");
-    check("near the limit: ERR_COUNT from the table", 64'(model_count), 64'(32'hFFFF_FFFA));
+    check_log("eleven events and a CRC error near the limit");
+    check("near the limit: ERR_COUNT from the table", 64'(model_count), 64'(32'hFFFF_FFFB));
     check("near the limit: CRC_COUNT from the table", 64'(model_crc), 64'(32'hFFFF_FFFF));
 
     // every port across the limit, twice

@@ -100,7 +100,7 @@ module tb_out_tracker;
   logic [GROUPS-1:0] group_force;
   logic [MAX_SOCKETS-1:0] ot_home_busy;  // open entries by home socket
   err_event_t err_fp[2];  // request decode, dropped data beat
-  err_event_t err_ot[5];  // one per error condition of the tracker
+  err_event_t err_ot[6];  // one per error condition of the tracker
 
   sfx_cfg_if cfg (
       .clk  (clk),

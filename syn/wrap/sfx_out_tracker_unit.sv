@@ -5,17 +5,17 @@ module sfx_out_tracker_unit
     parameter  int SOCKETS    = 2,
     parameter  int ENTRIES    = OUT_ENTRIES,
     localparam int LINKS      = SOCKETS - 1,
-    localparam int ERR_EVENTS = 5
+    localparam int ERR_EVENTS = 6
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-           sfx_cfg_if.user                      cfg,
-    input  logic                   [ LINKS-1:0] link_usable,
-    output logic                   [GROUPS-1:0] group_req,
-           sfx_req_arb_if.arbiter               arb,
-           sfx_search_if.responder              search,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+           sfx_cfg_if.user                           cfg,
+    input  logic                   [      LINKS-1:0] link_usable,
+    output logic                   [     GROUPS-1:0] group_req,
+           sfx_req_arb_if.arbiter                    arb,
+           sfx_search_if.responder                   search,
     output logic                   [MAX_SOCKETS-1:0] home_busy,
-    output err_event_t                          err        [ERR_EVENTS],
+    output err_event_t                               err        [ERR_EVENTS],
 
     input  logic      fab_rsp_in_valid,
     input  fab_rsp_t  fab_rsp_in_data,
