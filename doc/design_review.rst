@@ -234,7 +234,7 @@ Their status is that of the last run of ``make test``, ``make model``, ``make fo
        cycle was lost.
      - major
      - Every error condition of every unit has its own element of the unit's
-       error port (fabric port 2, outbound tracker 5, inbound tracker 6,
+       error port (fabric port 2, outbound tracker 6, inbound tracker 6,
        export snoop engine 5, filter 3, each link 3). The sticky bits and
        counts take every event of a cycle, the first-error log keeps one.
      - ``cfg/simultaneous_errors``, ``cfg/one_source_errors``,

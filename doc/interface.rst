@@ -1700,7 +1700,8 @@ log was last cleared is captured with its source and line address.
      - yes
    * - ERR_REMOTE_ERROR
      - 8
-     - LRSP_ERR_COMP from the peer, or a read drained at a fatal link error
+     - LRSP_ERR_COMP from the peer, or a read already issued to the link and
+       drained at a fatal link error
      - FRSP_ERR_COMP, or GRANT_ERR data for a drained read, to the requester.
        GRANT_ERR data from the peer is passed on without this error
      - no

@@ -686,9 +686,9 @@ module sfx_out_tracker
   // ---------------------------------------------------------------------------
   // ERROR LOG
   // ---------------------------------------------------------------------------
-  // A read drained at a fatal link error is logged when its poisoned line has
-  // gone to the requester, because a drain can end many reads in one cycle
-  // and the data engine delivers them one at a time.
+  // A read drained at a fatal link error is logged when the data engine takes
+  // the last beat of its poisoned line, because a drain can end many reads in
+  // one cycle and the engine delivers them one at a time.
   assign err_event = {
     fab_dat_done_valid && fab_dat_done_drained,
     link_rsp_remote_error,

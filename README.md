@@ -79,7 +79,7 @@ Built, wired into the duo top level and exercised at the top level:
 - export snoop engine with 16 foreign snoop entries, self-snoops in the inbound entry's context, 32 eviction entries for back-invalidation (an entry that owes a WbCancel is given only to a lookup of its line), each event decoded once at its context;
 - sharer filter of 2048 sets by 16 ways in 16 one-port macros, pin table with way reservations and a pin move channel beside each client's request channel, not-recently-used replacement with aging, occupancy counters, retention flags and the reset sweep;
 - link layer with three headers per control flit, back-invalidation packing, self-describing data flits, CRC-16, cumulative acknowledgements, credit returns of up to seven credits of one class per sequenced flit, the 64-flit replay buffer with go-back-N, the acknowledgement time-out, the replay limit at both ends (a receiver that keeps asking for a replay it never gets makes the link fatal), a receive time-out that makes the link fatal when no good flit arrives from a far end that has fallen silent, and the active, standby and sleep states with their handshake;
-- configuration block with the full register map, one error event per condition (fabric port 2, outbound tracker 5, inbound tracker 6, export snoop engine 5, filter 3, each link 3), first-error log, sticky bits, counts and interrupt, the link counters from the link's own strobes, and the power manager with tracker group clock gates, residency counters, wake on the fabric port's decode, and a link hold while the peer's requests and snoops hold their credits, a CompAck is awaited over the link, an outbound entry is open toward the socket behind the link, or a snoop or eviction entry owes an answer from there;
+- configuration block with the full register map, one error event per condition (fabric port 2, outbound tracker 6, inbound tracker 6, export snoop engine 5, filter 3, each link 3), first-error log, sticky bits, counts and interrupt, the link counters from the link's own strobes, and the power manager with tracker group clock gates, residency counters, wake on the fabric port's decode, and a link hold while the peer's requests and snoops hold their credits, a CompAck is awaited over the link, an outbound entry is open toward the socket behind the link, or a snoop or eviction entry owes an answer from there;
 - isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops. An export snoop or eviction keeps one owed-answer bit per holder socket, so a fallen link ends the wait for that holder alone;
 - entry and set counts as parameters of the units and the bridge core (`OUTBOUND_ENTRIES`, `INBOUND_ENTRIES`, `COMPACK_SLOTS`, `REMOTE_SNOOP_ENTRIES`, `FOREIGN_ENTRIES`, `EVICTION_ENTRIES`, `FILTER_SET_COUNT`). The defaults are the only shipped sizes; `filter/small_sets` runs the filter at 16 sets.
 
