@@ -65,6 +65,7 @@ module tb_out_tracker;
   int drain_place[int];  // by txn id, requests ahead on its line at the link death, -1 if not arrived
   int drain_lines_seen = 0;
   int line_open[line_addr_t];  // requests of each line open at the link death
+  int min_drained = 0;  // reads the test must see drained with poisoned data
 
   // ---------------------------------------------------------------------------
   // DUT SIGNALS
@@ -460,6 +461,11 @@ module tb_out_tracker;
   int home_errors = 0;  // reads the home refused, completed with ErrComp
   int cancels = 0;
   int stale_cancels = 0;
+  int drained_reads = 0;  // delivered with poisoned data by the drain
+  int drained_events = 0;  // ERR_REMOTE_ERROR events matched to them
+  txn_c drain_unlogged[$];  // drained reads out of the tracker, event still due
+  line_addr_t drain_early[$];  // events logged before their read left the tracker
+  bit link_req_held;  // link request offered and not taken in the last cycle
 
   function automatic void fail(string message);
     errors++;
@@ -727,6 +733,8 @@ module tb_out_tracker;
     search_answer();
 
     // LINK TOWARD THE HOME
+    if (ot_ls_req.valid) link_offer(ot_ls_req.data);
+    link_req_held = ot_ls_req.valid && !ot_ls_req.ready;
     if (ot_ls_req.valid && ot_ls_req.ready) home_request(ot_ls_req.data);
     if (ot_ls_rsp.valid && ot_ls_rsp.ready) home_response(ot_ls_rsp.data);
     if (ot_ls_dat.valid && ot_ls_dat.ready) home_data(ot_ls_dat.data);
@@ -738,16 +746,20 @@ module tb_out_tracker;
       fail("link traffic offered by an isolated bridge");
     end
 
+    // TRACKER DATA TOWARD THE PORT
+    if (ot_fp_dat.valid && ot_fp_dat.ready) tracker_data(ot_fp_dat.data);
+
     // ERROR EVENTS
     foreach (err_ot[e]) begin
       if (err_ot[e].valid && err_ot[e].code == ERR_NO_ENTRY && p_stray > 0) begin
         stray_events++;
+      end else if (err_ot[e].valid && err_ot[e].code == ERR_REMOTE_ERROR) begin
+        remote_error_event(err_ot[e]);
       end else if (err_ot[e].valid) begin
-        if (!(err_ot[e].code == ERR_REMOTE_ERROR && p_err > 0)) begin
-          fail($sformatf("unexpected tracker error event %s", err_ot[e].code.name()));
-        end
+        fail($sformatf("unexpected tracker error event %s", err_ot[e].code.name()));
       end
     end
+    drain_events_due();
     if (err_fp[1].valid && err_fp[1].code == ERR_NO_ENTRY && units_mode) begin
       no_entry_events++;
     end else if (err_fp[1].valid) begin
@@ -864,7 +876,7 @@ module tb_out_tracker;
           port_errors++;
           complete_txn(x);
           finish_txn(x);
-        end else if ((isolated_mode || dead) && !x.link_issued && !x.wb_go) begin
+        end else if ((isolated_mode || dead) && !x.link_issued && !x.link_offered && !x.wb_go) begin
           // a request not yet sent over a dead link, or any request of an
           // isolated bridge
           activate(x, "ErrComp");
@@ -949,7 +961,7 @@ module tb_out_tracker;
       // error data: a read drained by a dead link or a poisoned grant
       if (dat.state != GRANT_ERR || dat.data != '0)
         fail($sformatf("txn %0d: malformed error data", x.id));
-      if (!(dead || x.home_poison)) begin
+      if (!(x.home_poison || drained_read(x))) begin
         fail($sformatf("txn %0d: unexpected poisoned data", x.id));
       end
       if (!x.link_issued) activate(x, "error data");
@@ -979,6 +991,11 @@ module tb_out_tracker;
       end
       x.entry = int'(dat.home_tag[5:0]);
       if (x.delivered_error) poisoned++;
+      if (x.delivered_error && drained_read(x)) begin
+        drained_reads++;
+        if (x.drain_cycle < 0)
+          fail($sformatf("txn %0d: drained read never left the tracker", x.id));
+      end
       if (hold_compack[x.requester]) held_compacks.push_back(x);
       else send_compack(x, cycle + rand_range(1, ack_delay));
     end
@@ -1474,6 +1491,105 @@ module tb_out_tracker;
     // writebacks that wait on the link end silently
     foreach (all_txns[i]) begin
       if (all_txns[i].op == FREQ_WB && all_txns[i].active) end_txn(all_txns[i]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DRAINED READS
+  // ---------------------------------------------------------------------------
+  // A read whose request reached the link port and whose line the home had
+  // not fully sent by the death is drained with poisoned data and logged once
+  // as ERR_REMOTE_ERROR. The log may come at any cycle from the death up to
+  // two cycles after the last beat leaves the tracker. Drained reads leave
+  // one at a time, so their events come in the same order.
+  function automatic bit drained_read(txn_c x);
+    return dead && x.op != FREQ_WB && (x.link_issued || x.link_offered) && !x.home_replied;
+  endfunction
+
+  // A stream never withdraws valid, so an offered read is committed to the link.
+  function automatic void link_offer(link_msg_t m);
+    if (m.vc != VC_REQ || m.op == LREQ_WB || !lines.exists(m.addr)) return;
+    foreach (lines[m.addr].queue[i]) begin
+      txn_c x;
+      x = lines[m.addr].queue[i];
+      if (!x.ended && x.op != FREQ_WB) begin
+        // the home model checks the offers it takes before the death
+        if (dead && !link_req_held && (x.link_issued || x.link_offered)) begin
+          fail($sformatf("line %h: link request after the death while txn %0d is open", m.addr, x.id
+               ));
+        end
+        if (trace && !x.link_offered)
+          $display("[%0d] link req offered txn %0d line %h", cycle, x.id, m.addr);
+        x.link_offered = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  task automatic tracker_data(fab_dat_t dat);
+    txn_c x;
+    int   key;
+    key = int'(dat.dst) * MAX_TXN + int'(dat.tag);
+    if (dat.dst >= REQUESTERS || !outstanding.exists(key)) return;  // checked at the egress
+    x = outstanding[key];
+    x.port_beats_seen[dat.beat] = 1'b1;
+    if (x.port_beats_seen != 2'b11 || !dat.poison || !drained_read(x)) return;
+    if (x.drain_cycle >= 0) fail($sformatf("txn %0d: drained data handed to the port twice", x.id));
+    x.drain_cycle = cycle;
+    if (drain_early.size() > 0) drain_match(x, drain_early.pop_front());
+    else drain_unlogged.push_back(x);
+  endtask
+
+  function automatic void drain_match(txn_c x, line_addr_t addr);
+    if (addr != x.addr) begin
+      fail(
+          $sformatf(
+          "txn %0d: drained read of line %h, its ERR_REMOTE_ERROR names line %h", x.id, x.addr, addr
+          ));
+      return;
+    end
+    drained_events++;
+    if (trace) $display("[%0d] drained read txn %0d line %h logged", cycle, x.id, x.addr);
+  endfunction
+
+  // open reads of a line that can still be drained, less the events already owed to them
+  function automatic int drain_room(line_addr_t addr);
+    int count;
+    count = 0;
+    foreach (all_txns[i]) begin
+      txn_c x;
+      x = all_txns[i];
+      if (x.addr == addr && x.op != FREQ_WB && !x.port_error && !x.home_replied &&
+          x.done_cycle < 0 && x.drain_cycle < 0) begin
+        count++;
+      end
+    end
+    foreach (drain_early[i]) if (drain_early[i] == addr) count--;
+    return count;
+  endfunction
+
+  task automatic remote_error_event(err_event_t event_in);
+    if (dead && event_in.source != SRC_OUT_TRACKER) begin
+      fail($sformatf(
+           "ERR_REMOTE_ERROR for line %h with source %s", event_in.addr, event_in.source.name()));
+    end
+    if (dead && drain_unlogged.size() > 0) begin
+      drain_match(drain_unlogged.pop_front(), event_in.addr);
+    end else if (dead && drain_room(event_in.addr) > 0) begin
+      drain_early.push_back(event_in.addr);
+    end else if (p_err == 0) begin
+      // the home's ErrComps are logged too, but the model does not match them
+      fail($sformatf(
+           "ERR_REMOTE_ERROR for line %h with no drained read or home error", event_in.addr));
+    end
+  endtask
+
+  task automatic drain_events_due();
+    while (drain_unlogged.size() > 0 && cycle >= drain_unlogged[0].drain_cycle + 2) begin
+      txn_c x;
+      x = drain_unlogged.pop_front();
+      fail($sformatf("txn %0d: drained read of line %h not logged as ERR_REMOTE_ERROR", x.id, x.addr
+           ));
     end
   endtask
 
@@ -2111,6 +2227,7 @@ module tb_out_tracker;
     void'($value$plusargs("deliver_bound=%d", deliver_bound));
     void'($value$plusargs("drain_bound=%d", drain_bound));
     void'($value$plusargs("drain_lines=%d", drain_lines));
+    void'($value$plusargs("min_drained=%d", min_drained));
     fresh_after_death = $test$plusargs("fresh_after_death");
     void'($urandom(seed));
 
@@ -2251,6 +2368,9 @@ module tb_out_tracker;
     link_rsp_queue.delete();
     link_dat_queue.delete();
     held_compacks.delete();
+    drain_unlogged.delete();
+    drain_early.delete();
+    link_req_held = 1'b0;
     foreach (all_txns[i]) begin
       all_txns[i].ended = 1'b1;
       all_txns[i].port_error = 1'b1;
@@ -2361,6 +2481,26 @@ module tb_out_tracker;
       fail($sformatf("%0d stray messages sent, %0d logged", strays_sent, stray_events));
     end
     if (u_out_tracker.u_alloc.free_count != OUT_ENTRIES) fail("tracker entries still in use");
+
+    // DRAINED READS
+    foreach (drain_unlogged[i]) begin
+      fail($sformatf(
+           "txn %0d: drained read of line %h not logged",
+           drain_unlogged[i].id,
+           drain_unlogged[i].addr
+           ));
+    end
+    foreach (drain_early[i]) begin
+      fail($sformatf("ERR_REMOTE_ERROR for line %h matched no drained read", drain_early[i]));
+    end
+    $display("STATS drained reads=%0d logged=%0d, test needs %0d", drained_reads, drained_events,
+             min_drained);
+    if (drained_events != drained_reads) begin
+      fail($sformatf("%0d drained reads, %0d logged", drained_reads, drained_events));
+    end
+    if (drained_reads < min_drained) begin
+      fail($sformatf("%0d drained reads, the test needs %0d", drained_reads, min_drained));
+    end
 
     // FAIRNESS BOUNDS
     if (deliver_bound >= 0) begin

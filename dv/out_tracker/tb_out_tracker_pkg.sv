@@ -32,6 +32,9 @@ package tb_out_tracker_pkg;
     bit delivered_error;
     bit compack_sent;
     bit compack_forwarded;
+    bit link_offered;  // read request seen valid on the link request port
+    bit [1:0] port_beats_seen;  // beats the tracker handed to the fabric port
+    int drain_cycle = -1;  // last poisoned beat of a drained read left the tracker
 
     // writeback
     bit wb_go;
