@@ -433,7 +433,9 @@ endtask
 // receiver's limit must end its wait within (REPLAY_LIMIT + 2) x 128 + L + 16
 // cycles of the far end's error, the figure that the section on the
 // completion bound gives for such an end, and the read must then drain with
-// GRANT_ERR within Tdrain.
+// GRANT_ERR within Tdrain. Bridge 0 logs ERR_REPLAY_LIMIT and one
+// ERR_REMOTE_ERROR for the drained read, while the bad flits count only in
+// CRC_COUNT.
 localparam int ReplayLimit = 8;  // REPLAY_LIMIT after reset
 
 function automatic longint receiver_limit_bound();
@@ -442,12 +444,14 @@ endfunction
 
 line_addr_t grant_watch_line = '1;
 bit grant_watch_armed = 0;
+longint grant_watch_at = -1;  // first corrupted cycle
 
 always @(posedge clk) begin
   fab_dat_t dat;
   dat = fab_dat_t'(dat_in[1]);
   if (rst_n && grant_watch_armed && dat_in_valid[1] === 1'b1 && dat.op == FDAT_DATA && dat.addr == grant_watch_line) begin
     g_socket[1].g_link[2].u_phy.corrupt_from = tb_cfg::now + 1;
+    grant_watch_at = tb_cfg::now + 1;
     grant_watch_armed = 0;
     $display("[%0d] far_fatal: the grant of line %h reached bridge 1, every flit toward socket 0 is corrupted from now on",
              tb_cfg::now, dat.addr);
@@ -457,6 +461,7 @@ end
 task automatic test_far_fatal();
   logic [31:0] status;
   logic [31:0] errors;
+  logic [31:0] count_before;
   line_addr_t line;
   longint fatal_far;
   longint fatal_near;
@@ -469,6 +474,8 @@ task automatic test_far_fatal();
     apb_write(s, 12'h014, 32'h0);
     apb_write(s, 12'h040, 32'h1FE);
   end
+  apb_read(0, 12'h050, count_before);
+  drain_watch_start();
   tb_cfg::errors_allowed = 1;
   tb_cfg::poison_allowed = 1;
   line = home_line(1, 500000);
@@ -510,6 +517,7 @@ task automatic test_far_fatal();
                        bound + tb_cfg::drain_bound));
   else if (agent(0, 0).error_done != errors_before + 1)
     tb_error($sformatf("far_fatal: the read of line %h completed without an error", line));
+  check_drain_log("far_fatal", 4, count_before, grant_watch_at, 1);
 
   // recovery
   g_socket[1].g_link[2].u_phy.corrupt_from = -1;
