@@ -83,9 +83,9 @@ Built, wired into the duo top level and exercised at the top level:
 - isolation after a bridge-only reset, and the drain of a lost link with error completions, after which the home leaves the lost socket out of new snoops. An export snoop or eviction keeps one owed-answer bit per holder socket, so a fallen link ends the wait for that holder alone;
 - entry and set counts as parameters of the units and the bridge core (`OUTBOUND_ENTRIES`, `INBOUND_ENTRIES`, `COMPACK_SLOTS`, `REMOTE_SNOOP_ENTRIES`, `FOREIGN_ENTRIES`, `EVICTION_ENTRIES`, `FILTER_SET_COUNT`). The defaults are the only shipped sizes; `filter/small_sets` runs the filter at 16 sets.
 
-The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes 59 of the 60 tests of its system testbench, described below, and the sixtieth is a listed known issue.
+The quad build (`sfx_quad`) is built and passes lint and elab. It has three links with a two-beat PHY adapter each, two-cycle flit slots, a link switch that takes RSP and DAT from the three links in rotating order with a hold queue per link, and link power states per link. It passes the 61 tests of its system testbench, described below.
 
-The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset, and another times every request against the completion bound of the specification for the run's traffic, with assertions that the testbench agents keep the fair backpressure that the bound assumes. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples (the sixth, which needs three requesting sockets, runs on the quad bench) and the owed-WbCancel case of the protocol model, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a fatal link error from the replay limit with `phy_link_up` still high, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements. Port-rule monitors check the fields of every fabric and link message and the link power handshake against the specification, and the `ports_*` tests reach each rule. Stress tests run reads and drains under one fabric egress credit returned B cycles after each use (`out_data_fair`, `drain_fair`), a writeback crossing a remote snoop queued for the fabric snoop port (`rsnp_wb_cross_m`, `rsnp_wb_cross_o`) a far end failing at its replay limit (`far_fatal`), a far end falling silent with `phy_link_up` high (`far_silent`), and a power-state entry requested while reads are open (`pm_open_reads`, `pm_open_snoops`), which `dv/sys/tb_pm_open_mon.sv` judges at the link ports. The quad bench also drops a beat that arrives with the entry acknowledgement (`pm_entry_beat`).
+The duo system testbench (`dv/sys`) joins two bridges through PHY models with 16 caching agents and a home agent per socket, a fabric model and a transaction-level reference model that checks every read against the last written value and one writer or many readers on every state change. A monitor checks in every test that no port of either bridge acts while that bridge is in reset, and another times every request against the completion bound of the specification for the run's traffic, with assertions that the testbench agents keep the fair backpressure that the bound assumes. On the RTL it passes the remote read, RdOwn, Upgrade, writeback, remote snoop, foreign snoop and eviction flows, the design-review cases DR-1 to DR-8 and SR-1 to SR-5, the requirements' corner cases (a snoop crossing an upgrade, an eviction racing a new read, a writeback crossing a snoop, one class out of credits, a CRC replay during sleep entry), five of the six protocol-model counterexamples (the sixth, which needs three requesting sockets, runs on the quad bench) and the owed-WbCancel case of the protocol model, random traffic on eight seeds (four with backpressure, one of those write-heavy with dirty writebacks, and one with bit errors), random bursts with idle gaps that take the link into sleep 14 times with bit errors and backpressure, a platform reset and a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request measured in the first cycles after each, PHY noise wherever the bridge must ignore its receive lanes, a lost link, with the reference model applying the coherence rule of the specification for lines shared across it in every test, a fatal link error from the replay limit with `phy_link_up` still high, a whole lost flit, the power handshake with corrupted flits, filter retention wake, the register map, and the efficiency, skew, residency, wake and latency measurements. Port-rule monitors check the fields of every fabric and link message and the link power handshake against the specification, and the `ports_*` tests reach each rule. Stress tests run reads and drains under one fabric egress credit returned B cycles after each use (`out_data_fair`, `drain_fair`), a writeback crossing a remote snoop queued for the fabric snoop port (`rsnp_wb_cross_m`, `rsnp_wb_cross_o`) a far end failing at its replay limit (`far_fatal`), a far end falling silent with `phy_link_up` high (`far_silent`), a fall of `phy_link_up` with three reads open at the far home (`link_down_drain_log`), the last three also checking that each drained read logs ERR_REMOTE_ERROR after the link's error, and a power-state entry requested while reads are open (`pm_open_reads`, `pm_open_snoops`), which `dv/sys/tb_pm_open_mon.sv` judges at the link ports. The quad bench also drops a beat that arrives with the entry acknowledgement (`pm_entry_beat`).
 
 The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six PHY models of 152-bit beats, with the same agents and the one reference model over all four sockets. It has the flows with three remote sharers, two sockets requesting one line in the same cycle, a back-invalidation to three holders racing a read, a writeback crossing a third socket's snoop, one link out of credits, one link asleep while another is busy, two links delivering to one unit in the same cycle, a foreign snoop and a back-invalidation to three holders with one holder's link falling while the others answer late, the move bypass counterexample of the protocol model with three requesting sockets, platform resets with `phy_link_up` raised in the first cycle, kept up through reset or raised as the first beat arrives, a bridge-only reset of each socket in mid-traffic with an APB access, a fabric credit and a request in the first cycles after it and PHY noise on the isolated bridge's receive lanes, random traffic with backpressure, bit errors and resets, and random bursts with long idle gaps in which every link must reach sleep, and the port-rule monitors, stress tests and `ports_*` tests of the duo bench. `dv/quad_idle` brings four bridges up and takes every link into standby and sleep on its own.
 
@@ -115,7 +115,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 3 h 1 min on a shared machine: 573,406 cells, 133,909.5 um², WC setup +12.5 ps with no failing endpoint, BC hold -12.8 ps (698 endpoints, all into macro data pins), on commit f056210, before the pipelining of this round | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | every unit passes: inbound tracker +115.8 ps, export snoop engine +98.4 ps, outbound tracker +160.1 ps, sharer filter +57.0 ps, fabric port +296.5 ps, link transmitter +119.5 ps, link receiver +509.0 ps, power manager +280.8 ps, configuration block +277.9 ps, quad link +400.9 ps, link switch with three links +223.5 ps, beat adapter +513.4 ps; hold at BC fails only into macro data pins (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
 | completion bound, every request of every system test | within the specification's bound for the run's traffic | no request past its bound; the longest seen is 11,340 cycles (an upgrade in `sys/snoop_cross_upgrade`, bound 230,584) on commit 4657bb4; a random quad run's bound is about 196 million cycles, so the 200,000-cycle hang watchdog still ends a hung random test first | `make test`, every test of `dv/sys` and `dv/quad` |
-| quad build, four bridges, system tests | every test passes | 59 of 60 with `quad/far_silent_drain_log` listed known, and `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
+| quad build, four bridges, system tests | every test passes | 61 of 61, and `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
 | random soak, new seeds, 50,000 cycles and more per run | every run passes | 295 of 300 on commit 501058a (200 of 200 duo, 95 of 100 quad) in 2 h 35 min on 3 jobs, seeds from 920001; the 5 quad failures were the testbench fabric holding an agent's answer past B (RR-25), fixed in the fabric model, and their seeds are listed tests | `make soak` |
 | deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42) that need a stronger test, on commit ef8326d | `make mutants` |
 
@@ -132,9 +132,8 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - The receive time-out relies on platform rules that no test checks at the ports: an exit ends within 4,096 cycles or `phy_link_up` falls, and the sockets leave a platform reset within 128 cycles of each other (Sfax-SCB interface specification, PHY parallel interface and Reset). An exit begun before the entry acknowledgement is tested only on the duo link bench (`link/pm_ack_skew_*`), because the system and quad PHY models never skew that acknowledgement, and no proof covers the receiver's time-out.
 - The drain bound of a lost link, Tdrain, counts a round of the fabric response pick for every request ahead on the line: 11,447 + 2,306 D cycles at B = 32 with only the outbound tracker sending, and 30,907 + 9,026 D with every source of the fabric port busy. It lies far above what the tests reach (`out_tracker/fair_drain` 5,474 cycles against 41,425, `out_tracker/fair_drain_deep` 16,211 against 57,567), so they would not see a drain several times slower, and it is derived by hand with no proof or model. `out_tracker/fair_drain` moved from 1,968 to 5,474 cycles with the remote snoop hold change, and the cause was not traced.
 - Link power entry: the port-rule monitors judge the handshake rules only in their own tests, because pm_credits (a side asks for entry with a credit of the link not returned), pm_withdraw, pm_hold (a sequenced flit while its LCTL_PM_REQ is out) and pm_resend still fire in some flow and random tests (`quad/upgrade_sharers`, `quad/random_power_600009`, `quad/random_power_600010`, `quad/rd_own_sharers_drop_low` and `ports_pm_race` of both benches). Each pm_credits case read so far is a REQ or SNP credit that the inbound side owes the peer. pm_withdraw may be stricter than the specification for an LCTL_PM_NAK already on its way when the peer withdrew. These were not traced. The link hold for an outbound request starts when it takes its entry, so in the few cycles between its acceptance at the fabric port and its allocation a link can still agree to an entry: `dv/sys/tb_pm_open_mon.sv`, which opens a request at its acceptance, counts 17 acknowledgements and 15 requests 0 to 9 cycles after an acceptance in five quad tests, and judges only the `pm_open_*` tests. The request's wake then starts the exit after the entry.
-- A read drained at a fatal link error logs no ERR_REMOTE_ERROR, which the Errors table of the specification asks for, because the outbound tracker logs it only for LRSP_ERR_COMP (`sys/far_silent_drain_log` and `quad/far_silent_drain_log`, known; `far_fatal` shows the same).
 - The completion bound of the specification under fair backpressure alone is 16.9 million cycles on duo and 464 million on quad at full load, because pool waits nest. It is checked for every request of the system tests against the traffic of each run, but for the random tests it lies far above what they reach, and the 200,000-cycle hang watchdog ends a hung random test first. On quad it is too loose to see a starved read, so `quad/out_data_fair` checks a bound of its own. The derivation is by hand and has no proof or model behind it.
-- `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.0955. The register default is 1.
+- `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.1236. The register default is 1.
 - Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 252 s of its 300 s limit on commit ef8326d, 164 s on 4a2c8c9 and 212 s on 8336c88 (19 s on 606ce0b), and on this RTL one run beside tests and layouts at a load average of about 15 ran out its 300 s, because its harness holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit and its receive time-out lie beyond the depth of the link proofs.
 - `make coverage` is outside CI and has not run in full: a partial run left three cover points of the bound checkers never hit (a committed responder backing out of power entry, a replay starting during power entry, and the quad same-line requests from two sockets in one cycle, whose quad tests were not in that run).
 - Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), `quad-2addr` leaves out RdShared, and `quad-2addr-evict` stops after four reads, each to fit the five-minute limit. `quad-3addr-held` has one eviction entry and RdOwn only, and the fabric's writeback credits are not modelled. `quad-2addr-wb` took 272 s of the 300 s limit on a loaded machine. The model's remote snoop answers after its combined response, as the RTL now does, and the case where the broadcast returns dirty data while a writeback's data is held is exercised only by the inbound unit bench.
