@@ -221,9 +221,10 @@ to 59 s and the fabric port proof 34 to 53 s. The cover task took 46 s and
 121 s in two runs. On commit ef8326d, on an otherwise idle machine, the order,
 credit, replay limit and fabric port proofs took 6 to 17 s, but the outbound
 proof took 252 s of its 300 s limit, 164 s on commit 4a2c8c9 beside two
-layout runs and 212 s on commit 8336c88 beside one. One run on the same
-harness beside tests and layouts, at a load average of about 15, ran out its
-300 s. Its harness holds the six rotating pick pointers and the remote
+layout runs, 212 s on commit 8336c88 beside one and 186 s on commit 6b3ac11
+beside one, where the entry state carries the drained flag. One run on the
+same harness beside tests and layouts, at a load average of about 15, ran out
+its 300 s. Its harness holds the six rotating pick pointers and the remote
 snoop hold state of the outbound tracker, so it needs a smaller harness or
 depth before the tracker grows again.
 

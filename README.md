@@ -65,7 +65,7 @@ make lint elab test formal mutants
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI): `synth` the full duo build, `pnr` every unit config through layout, larger units at the reduced sizes of `doc/synthesis.rst`, timed for setup and hold at WC and BC |
 
-A clean-clone `.ci/run` of commit 8336c88 with an empty HOME ran lint, elab, test, formal and mutants in 44 minutes with `JOBS=4` on an 8-core machine that also ran one unit layout. 352 tests passed and 3 listed known tests failed (`out_tracker/skew_16_quantum_64`, `sys/far_silent_drain_log`, `quad/far_silent_drain_log`), every proof passed with every planted fault caught, and 28 of the 30 mutants were killed or waived, with the 2 listed survivors.
+A clean-clone `.ci/run` of commit 6b3ac11 with an empty HOME ran lint, elab, test, formal and mutants in 50 minutes with `JOBS=3` on an 8-core machine that also ran the detailed routing of the outbound tracker's layout. 358 tests passed and the 1 listed known test failed (`out_tracker/skew_16_quantum_64`), every proof passed with every planted fault caught, and 28 of the 30 mutants were killed or waived, with the 2 listed survivors.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
@@ -106,9 +106,9 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | the same read with the link kept active | about 96 cycles (plan) | 96 cycles, filter hit and allocation | `make test`, `sys/lat_read_active` |
 | protocol model, duo 1 and 2 addresses, quad 1 and 2 addresses, quad 2 addresses with silent evictions (four reads), with remote writebacks, and with both under a read and store limit, eviction meeting a snoop, DR-7, quad 3 addresses with every eviction entry held for an owed WbCancel | no violation or deadlock | pass in 14.6 s, 8.2 s, 8.7 s, 21.8 s, 41.5 s, 272.2 s, 137.3 s, 44.5 s, 84.5 s and 44.2 s, on a machine at a load of 10 to 25; the owed-cancel configuration without the specification's rule reports the deadlock, as it must | `make model` |
 | tracker pipeline model, inbound and outbound | no violation or deadlock | pass | `make model` |
-| link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 13 s, credit at depth 14 in 12 s, replay limit at depth 21 in 11 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit 8336c88 | `make formal` |
-| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 212 s of its 300 s limit, planted fault caught, on commit 8336c88 (164 s on 4a2c8c9, 252 s on ef8326d) | `make formal` |
-| fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 7 s, planted fault caught, on commit 8336c88 | `make formal` |
+| link ordering, credit conservation, replay limit | proven at small size | bounded proofs pass: order at depth 14 in 13 s, credit at depth 14 in 9 s, replay limit at depth 21 in 8 s, and the cover task reaches each of its cover points at depth 18; each planted fault is caught; on commit 6b3ac11 | `make formal` |
+| outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 186 s of its 300 s limit beside a layout, planted fault caught, on commit 6b3ac11 (212 s on 8336c88, 252 s on ef8326d) | `make formal` |
+| fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 7 s, planted fault caught, on commit 6b3ac11 | `make formal` |
 | line and branch coverage of `rtl/` and the cover points of the bound checkers | at least 90 % per unit and for the block, every cover point hit | partial run only: the unit benches and 25 of the duo system tests gave 98.3 % of lines and 97.3 % of branches for the block, every unit above 96 %, with 3 cover points not hit; the quad benches and the other system tests were not run | `make coverage` |
 | unit layout at 600 MHz, setup and hold at WC and BC | every net routed, no DRC, no negative slack | pass: CRC tree, beat adapter, power manager (BC hold +1.1 ps on a gated clock output), outbound allocator (WC setup +28.0 ps), configuration block, link transmitter with its 5 replay macros (BC hold +7.4 ps), link receiver (WC setup +78.9 ps, BC hold +13.0 ps), outbound tracker at 8 entries with its 8 group clock gates (WC setup +94.4 ps, BC hold +23.7 ps); link switch not routed; fabric port not finished; filter, inbound tracker, export snoop engine and quad link not run (`doc/synthesis.rst`) | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 513,475 cells, 67,950 flops, 41,696 flop-array bits on commit fdae457 (499,547 cells on 663e677, before the pipeline registers of this round) | `make size` |
@@ -117,7 +117,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | completion bound, every request of every system test | within the specification's bound for the run's traffic | no request past its bound; the longest seen is 11,340 cycles (an upgrade in `sys/snoop_cross_upgrade`, bound 230,584) on commit 4657bb4; a random quad run's bound is about 196 million cycles, so the 200,000-cycle hang watchdog still ends a hung random test first | `make test`, every test of `dv/sys` and `dv/quad` |
 | quad build, four bridges, system tests | every test passes | 61 of 61, and `quad_idle` 6 of 6 | `make test`, `quad/*`, `quad_idle/*` |
 | random soak, new seeds, 50,000 cycles and more per run | every run passes | 295 of 300 on commit 501058a (200 of 200 duo, 95 of 100 quad) in 2 h 35 min on 3 jobs, seeds from 920001; the 5 quad failures were the testbench fabric holding an agent's answer past B (RR-25), fixed in the fabric model, and their seeds are listed tests | `make soak` |
-| deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42) that need a stronger test, on commit ef8326d | `make mutants` |
+| deliberate test bugs (30 in the table) | every one caught, at most two waived | 28 caught or waived (m33 waived), 2 listed survivors (m41 and m42) that need a stronger test, on commit 6b3ac11 | `make mutants` |
 
 `doc/protocol_models.rst`, `doc/formal.rst` and `doc/synthesis.rst` say what each run covers and leaves out.
 
@@ -134,7 +134,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - Link power entry: the port-rule monitors judge the handshake rules only in their own tests, because pm_credits (a side asks for entry with a credit of the link not returned), pm_withdraw, pm_hold (a sequenced flit while its LCTL_PM_REQ is out) and pm_resend still fire in some flow and random tests (`quad/upgrade_sharers`, `quad/random_power_600009`, `quad/random_power_600010`, `quad/rd_own_sharers_drop_low` and `ports_pm_race` of both benches). Each pm_credits case read so far is a REQ or SNP credit that the inbound side owes the peer. pm_withdraw may be stricter than the specification for an LCTL_PM_NAK already on its way when the peer withdrew. These were not traced. The link hold for an outbound request starts when it takes its entry, so in the few cycles between its acceptance at the fabric port and its allocation a link can still agree to an entry: `dv/sys/tb_pm_open_mon.sv`, which opens a request at its acceptance, counts 17 acknowledgements and 15 requests 0 to 9 cycles after an acceptance in five quad tests, and judges only the `pm_open_*` tests. The request's wake then starts the exit after the entry.
 - The completion bound of the specification under fair backpressure alone is 16.9 million cycles on duo and 464 million on quad at full load, because pool waits nest. It is checked for every request of the system tests against the traffic of each run, but for the random tests it lies far above what they reach, and the 200,000-cycle hang watchdog ends a hung random test first. On quad it is too loose to see a starved read, so `quad/out_data_fair` checks a bound of its own. The derivation is by hand and has no proof or model behind it.
 - `out_tracker/skew_16_quantum_64` (known): a rotate quantum of 64 gives a skew of 0.1236. The register default is 1.
-- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 252 s of its 300 s limit on commit ef8326d, 164 s on 4a2c8c9 and 212 s on 8336c88 (19 s on 606ce0b), and on this RTL one run beside tests and layouts at a load average of about 15 ran out its 300 s, because its harness holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit and its receive time-out lie beyond the depth of the link proofs.
+- Formal proofs are bounded. The link order proof at depth 14 does not reach the first data delivery or duplicates from overlapping replays, which the link pair's Verilator run checks instead; the fabric port credit proof at depth 12 returns credits of the two-slot request queues only; the fabric egress pools have no concurrent twin in a bound checker; the inbound tracker's CAM and a wake-list proof of more than two waiters are not written; progress of the link is not proven. The outbound CAM proof took 186 s of its 300 s limit on commit 6b3ac11 beside a layout, 252 s on ef8326d, 164 s on 4a2c8c9 and 212 s on 8336c88 (19 s on 606ce0b), and one earlier run beside tests and layouts at a load average of about 15 ran out its 300 s, because its harness holds the six rotating pick pointers and the remote snoop hold state, so it needs a smaller harness or depth before the tracker grows again. It ties the remote snoop's hand-over to an immediate send, so the hold path is outside it, and the receiver's replay-request limit and its receive time-out lie beyond the depth of the link proofs.
 - `make coverage` is outside CI and has not run in full: a partial run left three cover points of the bound checkers never hit (a committed responder backing out of power entry, a replay starting during power entry, and the quad same-line requests from two sockets in one cycle, whose quad tests were not in that run).
 - Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), `quad-2addr` leaves out RdShared, and `quad-2addr-evict` stops after four reads, each to fit the five-minute limit. `quad-3addr-held` has one eviction entry and RdOwn only, and the fabric's writeback credits are not modelled. `quad-2addr-wb` took 272 s of the 300 s limit on a loaded machine. The model's remote snoop answers after its combined response, as the RTL now does, and the case where the broadcast returns dirty data while a writeback's data is held is exercised only by the inbound unit bench.
 - The random soak (`make soak`, 200 duo and 100 quad runs) ran on commit 501058a, before the fixes of this round, and has not run on the RTL of this round. Its five failing quad seeds were the testbench fabric fault of RR-25 and are listed tests now.
