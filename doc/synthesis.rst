@@ -173,11 +173,11 @@ config                  layout size                                     cells   
 ``sfx_power_mgr``       full, with the 16 tracker clock gates           2,436    c4fee62
 ``sfx_out_alloc``       full                                            2,300    989f308
 ``sfx_link_switch``     full, three links                               7,603    b703cd4
-``sfx_cfg``             full                                            9,581    b703cd4
+``sfx_cfg``             full, the duo's error event counts              9,753    13eed01
 ``sfx_link_tx``         full, with the 5 replay buffer macros           19,452   80507a6
 ``sfx_link_rx``         full                                            31,009   61d6d13
 ``sfx_fabric_port``     full, with the 8 FIFO macros                    40,224   be767b6
-``sfx_out_tracker``     8 entries (``ENTRIES``), one per group, with    51,991   ea37a61
+``sfx_out_tracker``     8 entries (``ENTRIES``), one per group, with    53,437   13eed01
                         the 8 group clock gates
 ``sfx_sharer_filter``   full, with the 16 way macros                    50,092   62fa61b
 ``sfx_in_tracker``      8 request entries, 8 CompAck slots, 16 remote   80,102   80507a6
@@ -464,17 +464,17 @@ area does not include the macros.
      - 0
      - 989f308
    * - ``sfx_cfg``
-     - 9,581
-     - 11,137
-     - 1,639.6
+     - 9,753
+     - 11,364
+     - 1,667.3
      - 0
-     - +148.3
-     - +558.0
-     - +30.8
-     - +31.9
+     - +132.2
+     - +459.6
+     - +22.3
+     - +26.5
      - 0
      - 0
-     - b703cd4
+     - 13eed01
    * - ``sfx_link_tx``
      - 19,452
      - 21,246
@@ -500,25 +500,29 @@ area does not include the macros.
      - 0
      - 61d6d13
    * - ``sfx_out_tracker``
-     - 51,991
-     - 52,450
-     - 7,427.9
+     - 53,437
+     - 53,544
+     - 7,536.3
      - 0
-     - +94.4
-     - +392.4
-     - +33.1
-     - +23.7
+     - +89.7
+     - +398.4
+     - +57.7
+     - +39.7
      - 0
      - 0
-     - ea37a61
+     - 13eed01
 
 Every unit in the table passes. The CRC tree has no
 clock and is timed port to port against the virtual clock, so its figures
 come from the port budgets alone. The outbound tracker is the one unit laid
-out with its group clock gates driving entry flops. Its run took 2 h 11 min,
-18 min of it held behind another unit's detailed routing, and 17.2 GB at its
-peak in detailed routing, and the link transmitter took 41 min
-and 7.6 GB.
+out with its group clock gates driving entry flops. Its run took 2 h 8 min,
+1 h 38 min of it in detailed routing, which peaked at 17.0 GB while a
+clean-clone test run shared the machine, and the link transmitter took 41 min
+and 7.6 GB. The outbound tracker and the configuration block were laid out
+again at commit 13eed01 for the drained-read error event, which adds a flag
+to each outbound entry, a flop and an error event to the tracker and an event
+input to the configuration block. The configuration block took 27 min and
+4.2 GB.
 
 The power manager meets hold at BC by 1.1 ps on ``ot_group_clk[3]``, one of
 its 16 gated clock outputs (``ot_group_clk``, ``it_group_clk``). The output

@@ -110,7 +110,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 | outbound CAM uniqueness and wake lists, 4 entries | proven at small size | bounded proof at depth 10 passes in 186 s of its 300 s limit beside a layout, planted fault caught, on commit 6b3ac11 (212 s on 8336c88, 252 s on ef8326d) | `make formal` |
 | fabric port credit pools, per class | proven at small size | bounded proof at depth 12 passes in 7 s, planted fault caught, on commit 6b3ac11 | `make formal` |
 | line and branch coverage of `rtl/` and the cover points of the bound checkers | at least 90 % per unit and for the block, every cover point hit | partial run only: the unit benches and 25 of the duo system tests gave 98.3 % of lines and 97.3 % of branches for the block, every unit above 96 %, with 3 cover points not hit; the quad benches and the other system tests were not run | `make coverage` |
-| unit layout at 600 MHz, setup and hold at WC and BC | every net routed, no DRC, no negative slack | pass: CRC tree, beat adapter, power manager (BC hold +1.1 ps on a gated clock output), outbound allocator (WC setup +28.0 ps), configuration block, link transmitter with its 5 replay macros (BC hold +7.4 ps), link receiver (WC setup +78.9 ps, BC hold +13.0 ps), outbound tracker at 8 entries with its 8 group clock gates (WC setup +94.4 ps, BC hold +23.7 ps); link switch not routed; fabric port not finished; filter, inbound tracker, export snoop engine and quad link not run (`doc/synthesis.rst`) | `make pnr` |
+| unit layout at 600 MHz, setup and hold at WC and BC | every net routed, no DRC, no negative slack | pass: CRC tree, beat adapter, power manager (BC hold +1.1 ps on a gated clock output), outbound allocator (WC setup +28.0 ps), configuration block, link transmitter with its 5 replay macros (BC hold +7.4 ps), link receiver (WC setup +78.9 ps, BC hold +13.0 ps), outbound tracker at 8 entries with its 8 group clock gates (WC setup +89.7 ps, BC hold +39.7 ps); link switch not routed; fabric port not finished; filter, inbound tracker, export snoop engine and quad link not run (`doc/synthesis.rst`) | `make pnr` |
 | duo size, Yosys generic cells | about 150,000 cells (plan) | 513,475 cells, 67,950 flops, 41,696 flop-array bits on commit fdae457 (499,547 cells on 663e677, before the pipeline registers of this round) | `make size` |
 | full duo synthesis | completes in about an hour on two cores, no negative slack | completes in 3 h 1 min on a shared machine: 573,406 cells, 133,909.5 um², WC setup +12.5 ps with no failing endpoint, BC hold -12.8 ps (698 endpoints, all into macro data pins), on commit f056210, before the pipelining of this round | `make synth` |
 | unit timing before placement, 600 MHz, WC setup | no negative slack | every unit passes: inbound tracker +115.8 ps, export snoop engine +98.4 ps, outbound tracker +160.1 ps, sharer filter +57.0 ps, fabric port +296.5 ps, link transmitter +119.5 ps, link receiver +509.0 ps, power manager +280.8 ps, configuration block +277.9 ps, quad link +400.9 ps, link switch with three links +223.5 ps, beat adapter +513.4 ps; hold at BC fails only into macro data pins (commits in `doc/synthesis.rst`) | `make synth` with the unit configs |
@@ -124,7 +124,7 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 ## Known issues
 
 - Quad: the build has had no synthesis and no `make size`, and no efficiency, latency or power measurement.
-- `make pnr` has not passed. Of its 14 unit configs, 8 are laid out at both corners with no negative slack, no DRC and every net routed (`doc/synthesis.rst`, Unit layout). The power manager meets hold at BC by 1.1 ps on a gated clock output, against a miss of 0.6 ps with the same constraint in an earlier run, so that margin depends on placement. The link switch with three links has no routed result: after global routing it missed WC setup by 69.2 ps on 781 endpoints, on forward paths that are combinational by design and run between pins spread around a die set by its 4,916 pins, so it needs registers. The fabric port, whose global routing overflowed around its eight FIFO macros at 40 % utilization, routes globally at 30 % (setup +19.4 ps, no hold violation) and did not finish detailed routing. The sharer filter (50,092 cells with its 16 way macros) has not been laid out, and the inbound tracker (80,102 cells at its smallest sizes), the export snoop engine (123,730) and the quad link (62,130) need sub-unit tops, which are not written, because the outbound tracker at 52,450 cells already takes 17.2 GB of the machine's 24 GB.
+- `make pnr` has not passed. Of its 14 unit configs, 8 are laid out at both corners with no negative slack, no DRC and every net routed (`doc/synthesis.rst`, Unit layout). The power manager meets hold at BC by 1.1 ps on a gated clock output, against a miss of 0.6 ps with the same constraint in an earlier run, so that margin depends on placement. The link switch with three links has no routed result: after global routing it missed WC setup by 69.2 ps on 781 endpoints, on forward paths that are combinational by design and run between pins spread around a die set by its 4,916 pins, so it needs registers. The fabric port, whose global routing overflowed around its eight FIFO macros at 40 % utilization, routes globally at 30 % (setup +19.4 ps, no hold violation) and did not finish detailed routing. The sharer filter (50,092 cells with its 16 way macros) has not been laid out, and the inbound tracker (80,102 cells at its smallest sizes), the export snoop engine (123,730) and the quad link (62,130) need sub-unit tops, which are not written, because the outbound tracker at 53,544 cells already takes 17.0 GB of the machine's 24 GB.
 - Macro hold: the fakeram and fakeregfile Liberty views have one corner, so they ask for 50 ps of hold at BC as at WC, and the macros sit on their own branch of the clock tree, whose BC arrival is 261.2 ps against 175.6 ps at the launching flop. The flow's hold repair fixes them, and the link receiver's config gives that repair a 10 ps margin, because without it three macro address pins came out of routing 1.0 ps short at BC.
 - The full duo synthesis (`make synth`) meets 600 MHz at WC before placement on commit f056210 (+12.5 ps), but the RTL since then (unit pipelining, rotating outbound picks, the remote snoop hold, the owed-line compare of the eviction pool, the receiver's replay-request limit, the CompAck link hold, the allocator's retire register, the receive time-out, the outbound and export snoop link holds) has not been through a full run, and of the unit runs only the layouts of `doc/synthesis.rst` cover it. Hold at BC fails by up to 12.8 ps on 698 endpoints, every one into the write data pin of a macro, which is left to hold repair after placement. Two unit flops of constant error code bits (`u_link.err[144]`, the inbound tracker's `err[149]`) are reported unconstrained.
 - Size: 573,406 cells after technology mapping (`make synth`, f056210), 3.8 times the plan's estimate of about 150,000, and 513,475 generic cells in the last `make size` (fdae457). The payloads of the inbound request entries, the export snoop contexts and eviction entries and the pin table's slots are still in flops. Each field is read by several ports or written by two sources in one cycle, and 64-row RAMs below 4,096 bits stay in flops in the RAM wrapper, so a move needs wide merged RAMs per reading port, which has not been done.
