@@ -14,14 +14,14 @@ SURVIVORS = pathlib.Path(__file__).resolve().parent / "survivors.tsv"
 WORK = ROOT / "build" / "mutants"
 
 
-def load(units):
+def load(units, ids):
     rows = []
     for line in TABLE.read_text().splitlines():
         if not line or line.startswith("#") or line.startswith("id\t"):
             continue
         fields = line.split("\t")
         row = dict(zip(["id", "unit", "file", "line", "kind", "old", "new", "testbench", "test"], fields))
-        if units is None or row["unit"] in units:
+        if (units is None or row["unit"] in units) and (ids is None or row["id"] in ids):
             rows.append(row)
     return rows
 
@@ -69,10 +69,11 @@ def run(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="+")
+    parser.add_argument("--ids", nargs="+")
     parser.add_argument("-j", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
     opts = parser.parse_args()
-    rows = load(opts.units)
+    rows = load(opts.units, opts.ids)
     waived = {}
     for line in WAIVERS.read_text().splitlines():
         if line and not line.startswith("#") and not line.startswith("id\t"):
