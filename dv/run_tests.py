@@ -13,6 +13,14 @@ BUILD = ROOT / os.environ.get("SFX_BUILD", "build/sim")
 PASS_MARK = "TEST PASSED"
 
 
+def shown(path):
+    """Path relative to the repository where it lies inside it."""
+    try:
+        return path.relative_to(ROOT)
+    except ValueError:
+        return path
+
+
 def read_list(path):
     tests = []
     for raw in path.read_text().splitlines():
@@ -55,7 +63,7 @@ def run(tb, name, args, timeout, log=None):
         return False, f"wall-clock time-out after {timeout} s", log
     text = log.read_text(errors="replace")
     ok = rc == 0 and PASS_MARK in text and "%Error" not in text and "Assertion failed" not in text
-    why = "" if ok else f"exit {rc}, see {log.relative_to(ROOT)}"
+    why = "" if ok else f"exit {rc}, see {shown(log)}"
     return ok, why or f"{time.time() - start:.1f} s", log
 
 
@@ -83,7 +91,7 @@ def main():
         for name, rc, log in pool.map(build, benches):
             if rc != 0:
                 failed_builds.add(name)
-                print(f"BUILD FAILED {name}: see {log.relative_to(ROOT)}")
+                print(f"BUILD FAILED {name}: see {shown(log)}")
 
     jobs = []
     for tb in benches:
