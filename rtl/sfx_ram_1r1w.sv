@@ -97,11 +97,9 @@ module sfx_ram_1r1w #(
 
   end else begin : g_unsupported
 
-`ifndef SYNTHESIS
-    initial begin
-      $fatal(1, "sfx_ram_1r1w: no macro mapping for %0d x %0d", DEPTH, WIDTH);
-    end
-`endif
+    // An elaboration error stops synthesis as well as simulation, where a
+    // run-time check would leave rdata undriven in the netlist.
+    $error("sfx_ram_1r1w: no macro mapping for %0d x %0d", DEPTH, WIDTH);
 
   end
 

@@ -139,4 +139,4 @@ The quad system testbench (`dv/quad`) joins four `sfx_quad` bridges through six 
 - Protocol models: quad remote writebacks and silent evictions are checked together only with RdShared alone, four reads and one store (`quad-2addr-wb-evict`), `quad-2addr` leaves out RdShared, and `quad-2addr-evict` stops after four reads, each to fit the five-minute limit. `quad-3addr-held` has one eviction entry and RdOwn only, and the fabric's writeback credits are not modelled. `quad-2addr-wb` took 272 s of the 300 s limit on a loaded machine. The model's remote snoop answers after its combined response, as the RTL now does, and the case where the broadcast returns dirty data while a writeback's data is held is exercised only by the inbound unit bench.
 - The random soak (`make soak`, 200 duo and 100 quad runs) ran on commit 501058a, before the fixes of this round, and has not run on the RTL of this round. Its five failing quad seeds were the testbench fabric fault of RR-25 and are listed tests now.
 - Mutants: rows m17, m29, m31 and m35 left the table because the timing work removed their lines, and m39 to m42 were drawn in their place. m41 and m42 survive their tests and are listed with their reasons in `dv/mutants/survivors.tsv`; m33 stays waived in `dv/mutants/waivers.tsv`. m42 needs a system test with a link fall, which adds a system build to the mutant run.
-- By reasoning: the inbound tracker matches link data and WbCancel to a waiting entry without checking the sending socket, so a late beat from a lost socket could land in an entry already reused for another socket (no test reaches it); `sfx_ram_1r1w` leaves `rdata` undriven in synthesis for a depth it cannot map, so a wrong reduced size synthesizes without an error; the remote snoop order monitor of `rsnp_wb_cross_*` assumes no bit errors and runs only in those tests.
+- By reasoning: the inbound tracker matches link data and WbCancel to a waiting entry without checking the sending socket, so a late beat from a lost socket could land in an entry already reused for another socket (no test reaches it); the remote snoop order monitor of `rsnp_wb_cross_*` assumes no bit errors and runs only in those tests.
