@@ -66,6 +66,7 @@ module tb_out_tracker;
   int drain_lines_seen = 0;
   int line_open[line_addr_t];  // requests of each line open at the link death
   int min_drained = 0;  // reads the test must see drained with poisoned data
+  int min_home_errors = 0;  // home error completions the test must see
 
   // ---------------------------------------------------------------------------
   // DUT SIGNALS
@@ -459,6 +460,9 @@ module tb_out_tracker;
   int port_errors = 0;
   int poisoned = 0;
   int home_errors = 0;  // reads the home refused, completed with ErrComp
+  int home_error_events = 0;  // ERR_REMOTE_ERROR events matched to them
+  int home_error_events_dead = 0;  // of those, logged after the link death
+  txn_c home_error_unlogged[$];  // LRSP_ERR_COMPs the tracker took, event still due
   int cancels = 0;
   int stale_cancels = 0;
   int drained_reads = 0;  // delivered with poisoned data by the drain
@@ -748,6 +752,7 @@ module tb_out_tracker;
 
     // TRACKER DATA TOWARD THE PORT
     if (ot_fp_dat.valid && ot_fp_dat.ready) tracker_data(ot_fp_dat.data);
+    if (ot_fp_rsp.valid && ot_fp_rsp.ready) tracker_response(ot_fp_rsp.data);
 
     // ERROR EVENTS
     foreach (err_ot[e]) begin
@@ -760,6 +765,7 @@ module tb_out_tracker;
       end
     end
     drain_events_due();
+    home_error_events_due();
     if (err_fp[1].valid && err_fp[1].code == ERR_NO_ENTRY && units_mode) begin
       no_entry_events++;
     end else if (err_fp[1].valid) begin
@@ -1193,6 +1199,7 @@ module tb_out_tracker;
       item.msg.vc = VC_RSP;
       item.msg.op = LRSP_ERR_COMP;
       item.msg.addr = x.addr;
+      item.msg.poison = 1'b1;
       item.msg.dst_tag = {TAG_OUT, 6'(x.entry)};
       item.owner = x;
       link_rsp_queue.push_back(item);
@@ -1384,6 +1391,8 @@ module tb_out_tracker;
           LRSP_ERR_COMP: begin
             x.home_error = 1'b1;
             x.home_replied = 1'b1;
+            x.error_taken_cycle = cycle + 1;
+            home_error_unlogged.push_back(x);
             home_busy[x.addr] = null;
             // the tracker retires a refused read as soon as its ErrComp is
             // queued, so the next request for the line may issue from here on
@@ -1568,17 +1577,20 @@ module tb_out_tracker;
     return count;
   endfunction
 
+  // Every ERR_REMOTE_ERROR must match a home error completion or a drained
+  // read of its line. Poisoned data from the home leaves nothing to match, so
+  // an event for it fails here.
   task automatic remote_error_event(err_event_t event_in);
-    if (dead && event_in.source != SRC_OUT_TRACKER) begin
+    if (event_in.source != SRC_OUT_TRACKER) begin
       fail($sformatf(
            "ERR_REMOTE_ERROR for line %h with source %s", event_in.addr, event_in.source.name()));
     end
+    if (home_error_match(event_in.addr)) return;
     if (dead && drain_unlogged.size() > 0) begin
       drain_match(drain_unlogged.pop_front(), event_in.addr);
     end else if (dead && drain_room(event_in.addr) > 0) begin
       drain_early.push_back(event_in.addr);
-    end else if (p_err == 0) begin
-      // the home's ErrComps are logged too, but the model does not match them
+    end else begin
       fail($sformatf(
            "ERR_REMOTE_ERROR for line %h with no drained read or home error", event_in.addr));
     end
@@ -1590,6 +1602,50 @@ module tb_out_tracker;
       x = drain_unlogged.pop_front();
       fail($sformatf("txn %0d: drained read of line %h not logged as ERR_REMOTE_ERROR", x.id, x.addr
            ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // HOME ERROR COMPLETIONS
+  // ---------------------------------------------------------------------------
+  // Each LRSP_ERR_COMP the tracker takes owes one ERR_REMOTE_ERROR with the
+  // line of its read. The log may come at any cycle from the one in which the
+  // tracker takes it up to two cycles after the tracker hands the read's
+  // FRSP_ERR_COMP to the port, the margin a drained read gets.
+  function automatic bit home_error_match(line_addr_t addr);
+    foreach (home_error_unlogged[i]) begin
+      txn_c x;
+      x = home_error_unlogged[i];
+      if (x.addr == addr && x.error_taken_cycle <= cycle) begin
+        home_error_unlogged.delete(i);
+        home_error_events++;
+        if (dead) home_error_events_dead++;
+        if (trace) $display("[%0d] home error of txn %0d line %h logged", cycle, x.id, x.addr);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic tracker_response(fab_rsp_t rsp);
+    txn_c x;
+    int   key;
+    key = int'(rsp.dst) * MAX_TXN + int'(rsp.tag);
+    if (rsp.op != FRSP_ERR_COMP || rsp.dst >= REQUESTERS || !outstanding.exists(key)) return;
+    x = outstanding[key];
+    if (x.home_error && x.error_sent_cycle < 0) x.error_sent_cycle = cycle;
+  endtask
+
+  task automatic home_error_events_due();
+    foreach (home_error_unlogged[i]) begin
+      txn_c x;
+      x = home_error_unlogged[i];
+      if (x.error_sent_cycle >= 0 && cycle >= x.error_sent_cycle + 2) begin
+        fail($sformatf("txn %0d: home error completion of line %h not logged as ERR_REMOTE_ERROR",
+                       x.id, x.addr));
+        home_error_unlogged.delete(i);
+        return;
+      end
     end
   endtask
 
@@ -2228,6 +2284,7 @@ module tb_out_tracker;
     void'($value$plusargs("drain_bound=%d", drain_bound));
     void'($value$plusargs("drain_lines=%d", drain_lines));
     void'($value$plusargs("min_drained=%d", min_drained));
+    void'($value$plusargs("min_home_errors=%d", min_home_errors));
     fresh_after_death = $test$plusargs("fresh_after_death");
     void'($urandom(seed));
 
@@ -2370,6 +2427,7 @@ module tb_out_tracker;
     held_compacks.delete();
     drain_unlogged.delete();
     drain_early.delete();
+    home_error_unlogged.delete();
     link_req_held = 1'b0;
     foreach (all_txns[i]) begin
       all_txns[i].ended = 1'b1;
@@ -2500,6 +2558,20 @@ module tb_out_tracker;
     end
     if (drained_reads < min_drained) begin
       fail($sformatf("%0d drained reads, the test needs %0d", drained_reads, min_drained));
+    end
+
+    // HOME ERROR COMPLETIONS
+    foreach (home_error_unlogged[i]) begin
+      fail($sformatf(
+           "txn %0d: home error completion of line %h not logged",
+           home_error_unlogged[i].id,
+           home_error_unlogged[i].addr
+           ));
+    end
+    $display("STATS home errors=%0d logged=%0d (%0d after the link death), test needs %0d",
+             home_errors, home_error_events, home_error_events_dead, min_home_errors);
+    if (home_errors < min_home_errors) begin
+      fail($sformatf("%0d home error completions, the test needs %0d", home_errors, min_home_errors));
     end
 
     // FAIRNESS BOUNDS

@@ -25,6 +25,8 @@ package tb_out_tracker_pkg;
     bit link_issued;
     bit home_replied;
     bit home_error;  // LRSP_ERR_COMP
+    int error_taken_cycle = -1;  // the tracker took the LRSP_ERR_COMP
+    int error_sent_cycle = -1;  // the tracker handed its FRSP_ERR_COMP to the port
     bit home_poison;  // data flits with GRANT_ERR
     grant_e grant;
     beat_t data[2];
