@@ -61,9 +61,10 @@ module sfx_out_entry_ctrl
     input logic link_dat_ending, // the link data engine may finish its entry
 
     // DRAIN
-    input logic [ENTRIES-1:0] dead,        // home link not usable
-    input logic [ENTRIES-1:0] snoop_dead,  // link of the snoop data not usable
-    input logic [ENTRIES-1:0] link_hold,   // buffer read by the link data engine
+    input logic [ENTRIES-1:0] dead,             // home link not usable
+    input logic [ENTRIES-1:0] snoop_dead,       // link of the snoop data not usable
+    input logic [ENTRIES-1:0] link_hold,        // buffer read by the link data engine
+    input logic [ENTRIES-1:0] link_req_offered, // read request offered to the link
 
     output logic                    info_write [ENTRIES],
     output logic      [ENTRIES-1:0] entry_touch,           // entry may change, input events aside
@@ -263,8 +264,9 @@ module sfx_out_entry_ctrl
       end
 
       // DRAIN
-      // Entries that wait on a dead link finish with an error. A read not yet
-      // sent is a new request and gets ErrComp, a read already sent drains
+      // Entries that wait on a dead link finish with an error. A read whose
+      // request the link never saw is a new request and gets ErrComp, even
+      // when it was picked and queued. A read offered to the link drains
       // with poisoned data. An entry whose buffer the link data engine is
       // reading waits until the read is done.
       if (dead[e] && !link_hold[e]) begin
@@ -274,10 +276,15 @@ module sfx_out_entry_ctrl
             c.state    = OS_RD_ERR_COMP;
           end
           OS_RD_WAIT: begin
-            c.err      = 1'b1;
-            c.drained  = 1'b1;
-            c.home_txn = 1'b0;
-            c.state    = OS_RD_DELIVER;
+            if (link_req_offered[e]) begin
+              c.err      = 1'b1;
+              c.drained  = 1'b1;
+              c.home_txn = 1'b0;
+              c.state    = OS_RD_DELIVER;
+            end else begin
+              c.home_txn = 1'b0;
+              c.state    = OS_RD_ERR_COMP;
+            end
           end
           OS_RD_DELIVER, OS_RD_ACK_WAIT: c.home_txn = 1'b0;
           OS_RD_COMP_ACK: begin

@@ -15,15 +15,16 @@ module sfx_out_msg_send
     input socket_t                   socket_id,
     input logic      [MAX_LINKS-1:0] usable,
 
-    output logic       link_req_pick_valid,
-    output out_index_t link_req_pick_entry,
-    output logic       link_rsp_pick_valid,
-    output out_index_t link_rsp_pick_entry,
-    output logic       fab_rsp_pick_valid,
-    output out_index_t fab_rsp_pick_entry,
-    output logic       link_req_room,
-    output logic       link_rsp_room,
-    output logic       fab_rsp_room,
+    output logic                     link_req_pick_valid,
+    output out_index_t               link_req_pick_entry,
+    output logic                     link_rsp_pick_valid,
+    output out_index_t               link_rsp_pick_entry,
+    output logic                     fab_rsp_pick_valid,
+    output out_index_t               fab_rsp_pick_entry,
+    output logic                     link_req_room,
+    output logic                     link_rsp_room,
+    output logic                     fab_rsp_room,
+    output logic       [ENTRIES-1:0] link_req_offered,     // read request offered to the link
 
     // PULL TAG RAM, READ AT THE LINK RESPONSE PICK
     output logic       cancel_tag_read,
@@ -187,6 +188,25 @@ module sfx_out_msg_send
       .empty    (link_req_empty),
       .count    (link_req_count)
   );
+
+  // OFFERED REQUESTS
+  // A request queued when its link falls is dropped at the head unseen, and
+  // its read must then drain with ErrComp. The bit is cleared from the entry
+  // state and not from the pick to stay off the pick path. The flops run on
+  // the ungated clock to keep the link status off the group clock enables.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_req_offered <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (ctrl_q[e].state == OS_RD_ISSUE) begin
+          link_req_offered[e] <= 1'b0;
+        end else if (link_req.valid && link_req_head.src_tag.index == ENTRY_W'(e)) begin
+          link_req_offered[e] <= 1'b1;
+        end
+      end
+    end
+  end
 
   sfx_fabric_fifo #(
       .T    (link_msg_t),

@@ -160,6 +160,7 @@ module sfx_out_tracker
   out_index_t link_dat_done_entry;
   logic link_dat_done_snoop;
   logic [ENTRIES-1:0] link_hold;
+  logic [ENTRIES-1:0] link_req_offered;
   logic link_req_room;
   logic link_rsp_room;
   logic fab_rsp_room;
@@ -524,6 +525,7 @@ module sfx_out_tracker
       .dead               (dead),
       .snoop_dead         (snoop_dead),
       .link_hold          (link_hold),
+      .link_req_offered   (link_req_offered),
       .info_write         (info_write),
       .entry_touch        (entry_touch),
       .info_next          (info_next),
@@ -601,6 +603,7 @@ module sfx_out_tracker
       .link_req_room      (link_req_room),
       .link_rsp_room      (link_rsp_room),
       .fab_rsp_room       (fab_rsp_room),
+      .link_req_offered   (link_req_offered),
       .cancel_tag_read    (cancel_tag_read),
       .cancel_tag_entry   (cancel_tag_entry),
       .cancel_pull_tag    (cancel_pull_tag),
