@@ -41,9 +41,11 @@ $(BUILD_TOPS:%=elab-%): elab-%:
 test:
 	python3 dv/run_tests.py -j $(JOBS)
 
-# Deliberate one-line faults of dv/mutants/mutants.tsv, each applied to a copy.
+# Deliberate one-line faults of dv/mutants/mutants.tsv, each applied to a copy,
+# then the planted faults that each equivalence proof of the table must catch.
 mutants:
 	python3 dv/mutants/run.py -j $(JOBS)
+	python3 dv/mutants/equiv/planted.py
 
 # SymbiYosys proofs of the link, the outbound CAM and the fabric port credits,
 # their planted faults, and the link pair checker in Verilator.

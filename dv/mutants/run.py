@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Apply each mutant of mutants.tsv to a copy of the repository and run its test."""
+"""Apply each mutant of mutants.tsv to a copy of the repository and run its test or proof."""
 import argparse
 import concurrent.futures as cf
+import os
 import pathlib
 import shutil
 import subprocess
@@ -47,10 +48,27 @@ def prepare(row):
     return copy, ""
 
 
-def run(row, timeout):
+def prove(row, copy, jobs):
+    script = ROOT / "dv" / "mutants" / "equiv" / "prove.sh"
+    env = dict(os.environ, EQUIV_JOBS=str(jobs))
+    result = subprocess.run([str(script), row["id"], str(copy)], cwd=ROOT, capture_output=True,
+                            text=True, env=env)
+    lines = result.stdout.strip().splitlines()
+    last = lines[-1] if lines else "no output"
+    if f"proof {row['test']}" not in lines:
+        return row, "ERROR", f"prove.sh did not run proof {row['test']}: {last}"
+    if result.returncode == 0 and last == f"EQUIVALENT {row['id']}":
+        timing = next((line for line in lines if line.startswith("result ")), "")
+        return row, "PROVED", f"{row['test']}, {timing}"
+    return row, "UNPROVED", last
+
+
+def run(row, timeout, jobs):
     copy, why = prepare(row)
     if copy is None:
         return row, "LINE GONE", why
+    if row["testbench"] == "equiv":
+        return prove(row, copy, jobs)
     cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--tb", row["testbench"],
            "--test", row["test"], "-j", "1", "--timeout", str(timeout)]
     result = subprocess.run(cmd, cwd=copy, capture_output=True, text=True)
@@ -92,10 +110,12 @@ def main():
         print("0 passed, 1 failed")
         return 1
     killed = bad = known = 0
+    # share the job budget between the rows that run at once
+    jobs = max(1, opts.j // min(opts.j, len(rows)))
     with cf.ThreadPoolExecutor(max_workers=opts.j) as pool:
-        for row, status, why in pool.map(lambda r: run(r, opts.timeout), rows):
+        for row, status, why in pool.map(lambda r: run(r, opts.timeout, jobs), rows):
             print(f"{row['id']}  {status:9s} {row['unit']:13s} {row['file']}:{row['line']}  {why}")
-            if status == "KILLED":
+            if status in ("KILLED", "PROVED"):
                 killed += 1
             elif status == "SURVIVED" and row["id"] in waived:
                 killed += 1
@@ -105,7 +125,7 @@ def main():
                 print(f"{row['id']}  listed known issue: {survivors[row['id']]}")
             else:
                 bad += 1
-    print(f"{killed} killed or waived, {known} listed survivors, of {len(rows)}")
+    print(f"{killed} killed, proved or waived, {known} listed survivors, of {len(rows)}")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 
