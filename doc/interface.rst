@@ -1616,8 +1616,9 @@ outside reset, sets
 ``STATUS.link_fatal`` for that link, logs the error and raises the interrupt.
 The link stops sending, and everything that waits on it is drained:
 
-* outbound reads already issued to the link complete with Data GRANT_ERR and
-  poison (2 beats), other outbound reads and writebacks with FRSP_ERR_COMP;
+* outbound reads already issued to the link (their request was offered to
+  the link, taken or not) complete with Data GRANT_ERR and poison (2 beats),
+  other outbound reads and writebacks with FRSP_ERR_COMP;
 * inbound entries and CompAck table entries of that socket send CompAck to the
   home agent for any grant they hold, release their pins and free;
 * export snoops and evictions waiting on that socket count it as answered, and
