@@ -276,14 +276,13 @@ module sfx_out_entry_ctrl
             c.state    = OS_RD_ERR_COMP;
           end
           OS_RD_WAIT: begin
+            c.home_txn = 1'b0;
             if (link_req_offered[e]) begin
-              c.err      = 1'b1;
-              c.drained  = 1'b1;
-              c.home_txn = 1'b0;
-              c.state    = OS_RD_DELIVER;
+              c.err     = 1'b1;
+              c.drained = 1'b1;
+              c.state   = OS_RD_DELIVER;
             end else begin
-              c.home_txn = 1'b0;
-              c.state    = OS_RD_ERR_COMP;
+              c.state = OS_RD_ERR_COMP;
             end
           end
           OS_RD_DELIVER, OS_RD_ACK_WAIT: c.home_txn = 1'b0;
