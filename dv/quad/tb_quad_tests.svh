@@ -280,6 +280,7 @@ endtask
 `include "tb_quad_model.svh"
 `include "tb_quad_reset.svh"
 `include "tb_quad_bridge_reset.svh"
+`include "tb_quad_poison.svh"
 
 // TEST SELECTION
 // Every test body runs in an initial process of its own, started once
@@ -375,3 +376,4 @@ end
 `QUAD_TEST("reset_bridge_alone_1", test_reset_bridge_alone(1, test_cycles))
 `QUAD_TEST("reset_bridge_alone_2", test_reset_bridge_alone(2, test_cycles))
 `QUAD_TEST("reset_bridge_alone_3", test_reset_bridge_alone(3, test_cycles))
+`QUAD_TEST("home_poison_log", test_home_poison_log())

@@ -259,3 +259,4 @@ task automatic finish_test(input int drain_limit);
 endtask
 
 `include "tb_sys_scenarios.svh"
+`include "tb_sys_poison.svh"
