@@ -67,6 +67,8 @@ module tb_out_tracker;
   int line_open[line_addr_t];  // requests of each line open at the link death
   int min_drained = 0;  // reads the test must see drained with poisoned data
   int min_home_errors = 0;  // home error completions the test must see
+  int min_snoop_lost = 0;  // takes whose data the link death must catch still owed
+  int min_snoop_lost_late = 0;  // of those, takes or releases answered after the death
 
   // ---------------------------------------------------------------------------
   // DUT SIGNALS
@@ -446,6 +448,11 @@ module tb_out_tracker;
   int releases = 0;
   int drops = 0;
   int search_state_count[4];
+
+  // snoop data owed over the link when it died, never delivered
+  int snoop_lost = 0;
+  int snoop_lost_late = 0;  // of those, taken or released after the death
+  int snoop_lost_age = 0;  // most cycles from a lost take to the death
 
   // statistics
   int count_same_cycle = 0;
@@ -1320,7 +1327,10 @@ module tb_out_tracker;
 
   task automatic home_data(link_dat_t d);
     txn_c x;
-    if (dead) return;
+    if (dead) begin
+      if (trace) $display("[%0d] link data tag %h beat %0d after the death", cycle, d.tag, d.beat);
+      return;
+    end
     if (d.socket != home_socket) fail("link data to the wrong socket");
     if (d.tag.space == TAG_IN) begin
       int index;
@@ -1497,6 +1507,16 @@ module tb_out_tracker;
     pending_forward.delete();
     // held snoop data is dropped with the link
     held_takes.delete();
+
+    // Snoop data owed over the link is lost with it, sent in part or not at
+    // all. The tracker must still free the writeback entry that holds it.
+    snoop_lost += by_snoop_tag.size();
+    foreach (by_snoop_tag[tag]) begin
+      if (cycle - by_snoop_tag[tag].take_cycle > snoop_lost_age)
+        snoop_lost_age = cycle - by_snoop_tag[tag].take_cycle;
+      if (trace) $display("[%0d] snoop data tag %h lost", cycle, tag);
+    end
+    by_snoop_tag.delete();
     // writebacks that wait on the link end silently
     foreach (all_txns[i]) begin
       if (all_txns[i].op == FREQ_WB && all_txns[i].active) end_txn(all_txns[i]);
@@ -1730,7 +1750,11 @@ module tb_out_tracker;
         if (search_check_hand == HAND_SEND || search_check_hand == HAND_DROP) begin
           txn_c x;
           x = search_check_release;
-          if (search_check_hand == HAND_SEND) begin
+          if (search_check_hand == HAND_SEND && dead) begin
+            snoop_lost++;
+            snoop_lost_late++;
+            releases++;
+          end else if (search_check_hand == HAND_SEND) begin
             x.snoop_meta = search_check_meta;
             by_snoop_tag[int'(x.snoop_tag)] = x;
             releases++;
@@ -1747,9 +1771,13 @@ module tb_out_tracker;
           x.take_cycle = search_check_cycle;
           x.snoop_tag = search_check_tag;
           x.snoop_meta = search_check_meta;
+          // a take answered after the death owes its data to a dead link
           if (search_check_hand == HAND_HOLD) begin
-            held_takes.push_back(x);
+            if (!dead) held_takes.push_back(x);
             holds++;
+          end else if (dead) begin
+            snoop_lost++;
+            snoop_lost_late++;
           end else begin
             by_snoop_tag[int'(search_check_tag)] = x;
           end
@@ -2285,6 +2313,8 @@ module tb_out_tracker;
     void'($value$plusargs("drain_lines=%d", drain_lines));
     void'($value$plusargs("min_drained=%d", min_drained));
     void'($value$plusargs("min_home_errors=%d", min_home_errors));
+    void'($value$plusargs("min_snoop_lost=%d", min_snoop_lost));
+    void'($value$plusargs("min_snoop_lost_late=%d", min_snoop_lost_late));
     fresh_after_death = $test$plusargs("fresh_after_death");
     void'($urandom(seed));
 
@@ -2523,6 +2553,19 @@ module tb_out_tracker;
     if (link_rsp_queue.size() != 0 || link_dat_queue.size() != 0) fail("home still busy");
     if (by_snoop_tag.size() != 0) fail("snoop data owed at the end");
     if (held_takes.size() != 0 && !dead) fail("held snoop data never released");
+    if (fatal_cycle >= 0) begin
+      $display(
+          "STATS snoop data lost with the link=%0d (%0d answered after the death, oldest take %0d cycles before it), test needs %0d (%0d)",
+          snoop_lost, snoop_lost_late, snoop_lost_age, min_snoop_lost, min_snoop_lost_late);
+    end
+    if (snoop_lost < min_snoop_lost) begin
+      fail($sformatf("%0d takes lost their data with the link, the test needs %0d", snoop_lost,
+                     min_snoop_lost));
+    end
+    if (snoop_lost_late < min_snoop_lost_late) begin
+      fail($sformatf("%0d takes answered after the link death, the test needs %0d",
+                     snoop_lost_late, min_snoop_lost_late));
+    end
     if (p_hold > 0) begin
       $display("STATS holds=%0d releases=%0d drops=%0d", holds, releases, drops);
       if (holds == 0 || releases == 0 || drops == 0) fail("hold, release or drop not reached");
