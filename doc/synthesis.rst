@@ -304,7 +304,7 @@ unit                          cells    area (um²)  setup    hold     failing  c
 ============================  =======  ==========  =======  =======  =======  =======
 ``sfx_in_tracker``            190,560  25,230      +115.8   +19.5    0, 0     606ce0b
 ``sfx_export_snoop``          151,811  18,815      +98.4    -2.0     0, 256   606ce0b
-``sfx_out_tracker``           109,215  14,500      +160.1   +16.8    0, 0     f056210
+``sfx_out_tracker``           113,331  14,929      +50.2    +19.5    0, 0     2b92553
 ``sfx_sharer_filter``         50,092   60,431      +57.0    -1.9     0, 38    62fa61b
 ``sfx_fabric_port``           40,224   7,198       +296.5   -12.3    0, 400   5b3ebfe
 ``sfx_link_tx``               19,616   3,743       +119.5   +10.5    0, 0     f056210
@@ -522,7 +522,11 @@ and 7.6 GB. The outbound tracker and the configuration block were laid out
 again at commit 13eed01 for the drained-read error event, which adds a flag
 to each outbound entry, a flop and an error event to the tracker and an event
 input to the configuration block. The configuration block took 27 min and
-4.2 GB.
+4.2 GB. The drain of commit 088ae82 adds a flop per outbound entry that
+records a read request offered to the link. A layout of the tracker at that
+commit was stopped in detailed routing, when the machine ran short of memory
+beside a clean-clone test run, so the tracker's layout in the table is still
+that of 13eed01.
 
 The power manager meets hold at BC by 1.1 ps on ``ot_group_clk[3]``, one of
 its 16 gated clock outputs (``ot_group_clk``, ``it_group_clk``). The output
