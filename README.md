@@ -65,7 +65,7 @@ make lint elab test formal mutants
 | `size` | Yosys generic synthesis of the duo build with the hierarchy kept, and the cells, flops and flop-array bits of each unit (outside CI) |
 | `synth`, `pnr` | the OpenROAD flow on ASAP7 (outside CI): `synth` the full duo build, `pnr` every unit config through layout, larger units at the reduced sizes of `doc/synthesis.rst`, timed for setup and hold at WC and BC |
 
-A clean-clone `.ci/run` of commit 7d159b1 with an empty HOME ran lint, elab, test, formal and mutants in 59 minutes with `JOBS=3` on an 8-core machine that also ran the outbound tracker's layout for most of that time and its synthesis at the end. 362 tests passed and the 1 listed known test failed (`out_tracker/skew_16_quantum_64`), every proof passed with every planted fault caught, and of the 37 mutants 34 were killed by their tests, 2 proved equivalent and 1 waived, with the 4 planted faults of the equivalence proofs caught. The later commits add five gate tests to the outbound tracker bench (its list then gave 45 passed and the 1 known failure) and change documents.
+A clean-clone `.ci/run` of commit d513c8e with an empty HOME ran lint, elab, test, formal and mutants in 43 minutes with `JOBS=4` on an 8-core machine with no other heavy job. 367 tests passed and the 1 listed known test failed (`out_tracker/skew_16_quantum_64`), every proof passed with every planted fault caught (the outbound CAM proof in 149 s), and of the 37 mutants 34 were killed by their tests, 2 proved equivalent and 1 waived, with the 4 planted faults of the equivalence proofs caught. An earlier clean-clone run of commit 7d159b1, beside the outbound tracker's layout, took 59 minutes with `JOBS=3` and gave the same results on its 362 tests.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, rumur (Debian package), the OpenROAD flow scripts with the ASAP7 platform in `$FLOW_HOME`.
 
